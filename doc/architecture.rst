@@ -1,0 +1,148 @@
+========================
+Ostrich-CAL architecture
+========================
+
+Ostrich-CAL sits between the 16 sub-ADCs of one oscilloscope channel and the acquisition memory. The
+correction path looks up every sample in its sub-ADC's table. The calibration path measures one
+sub-ADC at a time with two histograms, solves and builds a new table into the spare, and swaps it in
+at one word. The ports and registers are specified in *Ostrich-CAL interface reference*, the
+arithmetic in *Ostrich-CAL numerics*.
+
+Units
+=====
+
+=========== =================================================================== ===================
+Unit        Job                                                                 Storage
+=========== =================================================================== ===================
+ost_ingress Input registers, sub-ADC order, overrange handling, word index,     Flops
+            reference LFSR, histogram taps, commit word selection
+ost_correct Table select per slot, address and data crossbars, marker and       Flops
+            generation alignment, output registers
+ost_tables  17 tables, map and inverse map, armed commit, generations, spare    34 single-port macros
+            state, write fence, host-copy arbitration, init sweep
+ost_hist    Target and reference histograms in lockstep, read-modify-write      32 1R1W macro tiles
+            pipelines with forwarding and saturation, counters, clear, reads
+ost_solve   Statistics pass, cumulative streams, two-pointer matching, the      Flops
+            pipelined divider
+ost_build   Common curve, entries, carried-over entries, monotonic clamp,       2 single-port macros
+            checks, writes into the spare
+ost_seq     Scheduler, calibration handshake, spare claim, commands to the      Flops
+            tables, results and events
+ost_regs    APB4 slave, registers, windows, interrupt                           Flops
+ost_top     Flat ports, instances, interfaces                                   None
+=========== =================================================================== ===================
+
+Units talk through SystemVerilog interfaces with modports, one file each (``ost_*_if``). Memories sit
+behind ``ost_ram_sp`` (one port) and ``ost_ram_1r1w`` (one read and one write port with a bit mask),
+which map a 2,048 x 39 array onto ``fakeram7_2048x39`` and a 2,048 x 64 array onto sixteen
+``fakeregfile_128x64`` tiles, and build anything smaller from flops. ``ost_sync`` is the two-flop
+synchronizer of ``cal_ack``. Assertions sit in checker modules (``ost_*_checker``) bound to the units.
+
+Correction path
+===============
+
+======= =========== ==========================================================================
+Stage   Unit        Work
+======= =========== ==========================================================================
+S1      ost_ingress Register codes, overrange bits, valid and boundary. Commit word selection.
+S2      ost_ingress Overrange handling, slot order, word index, marker, taps, LFSR
+S3      ost_correct Table of each slot from the map, address of each table from the inverse map
+S4      ost_tables  Table read in the lane copy
+S5      ost_correct Entry within the word, data crossbar
+S6      ost_correct Output register
+======= =========== ==========================================================================
+
+The map register in ost_tables changes at the edge that loads the selected word into S2, so S3 sees
+the new map together with the marked word. S3 registers each table's address (by the inverse map)
+and each slot's table index and entry half, which travel with the word. The data crossbar is then a
+17-to-1 choice per slot with no decode.
+
+The retired table is still read by the words in S3 and S4 when a commit lands. Writes to it are held
+by a fence of 4 cycles.
+
+Tables
+======
+
+Each table is a lane copy and a host copy, each one ``fakeram7_2048x39`` holding 2,048 words of two
+entries (bits 38:32 unused and written 0). A live table's lane copy is read by its sub-ADC every
+cycle. Writes go to the spare only, to both copies. The host copies serve host reads, build reads of
+the target's current table and writes into the spare. The host copy of the spare takes a write
+first, then reads round-robin between host and build. The lane copy of the spare is written and
+never read.
+
+The init sweep after ``rst_n`` writes identity into every word of both copies of all 17 tables in
+2,048 cycles.
+
+Histograms
+==========
+
+Each histogram is 2,048 words of two bins in sixteen 128 x 64 tiles, with a write enable per bin.
+Both run the same three-stage read-modify-write pipeline in lockstep:
+
+===== ======================================================================================
+Stage Work
+===== ======================================================================================
+H1    Read address (the word of the bin), slot arbitration
+H2    Read data, forwarding of every update in H3 and in the write to the same bin
+H3    Saturation check of both histograms, accept decision, add, write with the bin's mask
+===== ======================================================================================
+
+A word is accepted into both or neither. The same code on every clock counts exactly through the
+forwarding. A host read runs through the same pipeline with no increment and returns the forwarded
+value. The solver's reads take the port while the record is closed, except for one slot in 16 that
+belongs to the host.
+
+Calibration path
+================
+
+Taps
+----
+
+ost_ingress gives ost_hist one tap a word, at S2: the target's handled code and overrange bit, and the
+handled code of the reference sub-ADC that the LFSR picks for the word. Both are raw codes. A
+reference taken after correction follows every commit, so each calibration of a round would be
+matched to a different ensemble, and the common curve would wander from round to round. The raw
+reference cannot move, and the common curve maps its scale onto the corrected one.
+
+Common curve
+------------
+
+ost_build keeps the common curve, T(j) for j = 0 to 4095, in two single-port macros: even j in one and
+odd j in the other, so that T(j) and T(j+1) come in one read. The curve is identity until an accepted
+absolute calibration writes it, and ``CURVE_VALID`` selects between the identity and the memory, so
+the init sweep need not write it.
+
+Solve
+-----
+
+ost_solve streams both histograms once for the statistics, at one word (two bins) per cycle from each
+memory. After the spare is claimed it streams them again for matching. The target stream gives D(k)
+for each code of the span, the reference stream 2C_r(j-1), 2C_r(j) and h_r(j) for each bin, both into
+small FIFOs. The comparator takes both heads each cycle, pops the reference while 2C_r(j) <= D(k),
+otherwise emits a match for k and pops the target. That one comparison is the loop of the unit and
+closes in one cycle. Matches go through the divider, 21 restoring stages of one quotient bit each,
+and leave in code order with valid and ready. The divider is credit-controlled, so it never stalls.
+
+Build
+-----
+
+ost_build holds the first match until it has read the current table at the low seam, emits the
+carried-over entries below the span, then the span, then the entries above it. Each entry passes the
+curve lookup, the 20 x 17 product (two stages), rounding, the seam shift, the monotonic clamp and the
+checks, and pairs of entries are written into the spare at most every other cycle.
+
+Budget
+------
+
+Relative mode needs 2,048 cycles of statistics, at most 8,192 comparator steps and about 60 cycles
+of pipeline, or about 10,300 cycles, against 16,384 allowed per sub-ADC. The host slot costs one
+cycle in 16 of the solver's reads.
+
+Scheduler
+=========
+
+ost_seq runs each calibration: CLEAR (2,048 cycles), ACCUMULATE until ost_hist reports 2^L eligible
+words, STATS, CLAIM (one cycle), SOLVE (matching and build), and WAIT_COMMIT until the armed commit
+completes. It starts a record only when no commit is armed and the spare is not in HOST, and refuses
+with SPARE_BUSY when the claim fails or the host touched the spare during the record. Host commands
+other than ORDER_APPLY pass through it to ost_tables, one a cycle, with the claim taking priority.

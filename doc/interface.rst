@@ -1,0 +1,393 @@
+==============================
+Ostrich-CAL interface reference
+==============================
+
+Ostrich-CAL corrects the 16 sub-ADC outputs of one oscilloscope channel through per-sub-ADC tables,
+and computes new tables in the background from code-density histograms. This document specifies what
+is seen at the ports and registers. The arithmetic of the solver and the build is in *Ostrich-CAL
+numerics*, and the internal structure in *Ostrich-CAL architecture*.
+
+Parameters
+==========
+
+The block is parameterized so that the formal proofs can run on small instances. Production values
+are given below and every figure in this document assumes them unless it names a parameter.
+
+============ ========== ===============================================
+Parameter    Production Meaning
+============ ========== ===============================================
+LANES        16         Sub-ADCs, and samples per word
+CODE_W       12         Code width
+TABLES       17         LANES + 1 correction tables
+BIN_W        32         Histogram bin width
+ENTRY_W      16         Table entry, unsigned 12.4 fixed point
+============ ========== ===============================================
+
+Clock and resets
+================
+
+There is one clock, ``clk``, at 575 MHz. Every input is sampled and every output changes on its
+rising edge. Both resets are synchronous.
+
+Block reset
+-----------
+
+``rst_n`` low resets every control register. While it is low, ``m_axis_tvalid``, ``cal_req`` and
+``irq`` are low, ``pready`` is low (no APB transfer completes) and ADC words are ignored.
+
+The first cycle with ``rst_n`` high is init cycle 0. The init sweep then runs for 2,048 cycles
+(cycles 0 to 2047). It writes the identity entry (code k gives k.0, that is 16k) into every word of
+all 17 tables and clears both histograms. The map returns to sub-ADC i on table i, with table 16
+spare in state FREE, the map generation and every lane generation to 0, and the common curve to
+identity. The registers take their reset values.
+
+During the sweep, register accesses complete at once, ADC words are ignored and window accesses wait
+(``pready`` low). The first ADC word taken is the one presented in cycle 2048, so its corrected
+word appears on the output in cycle 2054. A window access that is pending when the sweep ends
+completes as if it had started in cycle 2048.
+
+Calibration reset
+-----------------
+
+Writing 1 to ``CTRL.CAL_RESET`` resets the scheduler, histogram, solver and build control in the
+following cycle. It aborts any accumulation, solve or build, and records RESET_ABORT in
+``STATUS.RESULT`` if a calibration was in progress. An armed commit whose word has not been selected
+is disarmed. A spare in BUILD, or in READY or ARMED holding a build result, becomes FREE. An armed
+revert returns to PREVIOUS and an armed host commit to HOST. A commit whose word was selected
+completes. A curve pass in progress leaves the common curve invalid. The map, the tables, the
+correction path, the registers, the counters and the histogram contents are otherwise untouched.
+Histogram window reads issued during the calibration reset cycle wait one cycle.
+
+Ports
+=====
+
+============================ ====== ======================= ================================================
+Port                         Dir    Width                   Meaning
+============================ ====== ======================= ================================================
+clk                          in     1                       Clock
+rst_n                        in     1                       Block reset, active low, synchronous
+adc_code                     in     LANES x CODE_W          Lane i (bits 12i+11 to 12i) from sub-ADC i
+adc_overrange                in     LANES                   Overrange bit of sub-ADC i
+adc_valid                    in     1                       The word on adc_code is a sample word
+acq_boundary                 in     1                       Acquisition-boundary pulse from the trigger controller
+m_axis_tdata                 out    LANES x 16              Slot s (bits 16s+15 to 16s) is the 12.4 sample of time slot s
+m_axis_tuser                 out    17 + LANES              Bit 0 commit marker, bits 16:1 map generation, bits 16+s overrange of slot s
+m_axis_tvalid                out    1                       Word valid. There is no tready.
+paddr                        in     16                      APB byte address
+psel, penable, pwrite        in     1 each                  APB4 control
+pwdata                       in     32                      APB write data
+pstrb                        in     4                       APB byte strobes
+pprot                        in     3                       Ignored
+prdata                       out    32                      APB read data
+pready                       out    1                       APB ready
+pslverr                      out    1                       APB error
+cal_req                      out    1                       Request for the calibration sine
+cal_ack                      in     1                       Calibration sine is switched in (asynchronous)
+irq                          out    1                       Level interrupt
+============================ ====== ======================= ================================================
+
+All inputs but ``cal_ack`` are synchronous to ``clk``. ``cal_ack`` passes a two-flop synchronizer.
+
+Correction path
+===============
+
+Word in, word out
+-----------------
+
+A word presented with ``adc_valid`` high in cycle c appears on ``m_axis_*`` with ``m_axis_tvalid``
+high in cycle c+6. The latency is the same for every slot and never changes, at a commit or
+otherwise. A cycle without ``adc_valid`` gives a cycle without ``m_axis_tvalid`` six cycles later.
+``m_axis_tdata`` and ``m_axis_tuser`` hold their last values while ``m_axis_tvalid`` is low.
+
+Valid words are numbered from 0 after each ``rst_n``. The number is the 48-bit word index and
+wraps. The sample index of slot s of word w is 16w + s.
+
+Sub-ADC order
+-------------
+
+``ORDER_ACTIVE`` gives, for each time slot s, the sub-ADC sampled in that slot. Slot s of the output
+word carries sub-ADC ``ORDER_ACTIVE[s]`` corrected through that sub-ADC's table. Tables and
+histograms belong to sub-ADCs, never to slots.
+
+The host writes ``ORDER_PENDING`` and then ``CMD.ORDER_APPLY``. If ``ORDER_PENDING`` is a
+permutation, the order changes at the first valid word that enters the block after the command cycle
+and applies to every slot of that word and every later word. Otherwise the command is refused with
+``CMD_STATUS`` code NOT_PERMUTATION and nothing changes. Reset order: slot s carries sub-ADC s.
+
+Overrange handling
+------------------
+
+``OVR_CTRL.MODE`` 0 passes each code unchanged. Mode 1 replaces the code of a sub-ADC whose overrange
+bit is set by 4095 if the code's top bit is 1 and by 0 otherwise. The handled code is both looked up
+and counted in the histograms. The overrange bit itself goes to ``m_axis_tuser`` for its slot, and is
+counted in ``OVERRANGE_COUNT`` for the target sub-ADC.
+
+Output word
+-----------
+
+Slot s of ``m_axis_tdata`` is ``T[map(ORDER_ACTIVE[s])][code]`` where ``code`` is the handled code of
+that sub-ADC and ``map`` is the map in force for the word. ``m_axis_tuser[0]`` is the commit marker,
+high on exactly the word selected for a commit. ``m_axis_tuser[16:1]`` is the map generation in
+force for the word, including the marked word's new generation.
+
+Tables, map and commit
+======================
+
+Map and spare
+-------------
+
+The map gives each sub-ADC its table. It is always a permutation of 16 of the 17 tables. The remaining
+table is the spare. No sub-ADC ever reads the spare and only the spare is ever written after the init
+sweep. The spare has one state:
+
+=========== ================================================= =========================
+State       Meaning                                           Who may write the spare
+=========== ================================================= =========================
+FREE        Content not usable                                Nobody
+PREVIOUS    Holds the table retired by the last commit of     Nobody
+            sub-ADC ``SPARE_LANE``. Revert is allowed.
+BUILD       Owned by the calibration build                    Build
+HOST        Owned by the host                                 APB table window
+READY       Complete, for sub-ADC ``SPARE_LANE``              Nobody
+ARMED       A commit to ``SPARE_LANE`` is armed               Nobody
+=========== ================================================= =========================
+
+Commit
+------
+
+A commit installs the spare as the table of sub-ADC L and makes L's old table the spare, in state
+PREVIOUS with ``SPARE_LANE`` = L. The map generation increments by one (modulo 2^16) and becomes L's
+lane generation. Sources of a commit:
+
+* the scheduler, after a build is accepted (READY, from a build),
+* the host command ``CMD.COMMIT`` with lane L, from HOST or from READY,
+* the host command ``CMD.REVERT``, from PREVIOUS, to ``SPARE_LANE``.
+
+A commit is first armed (state ARMED), with the policy in ``CTRL.COMMIT_POLICY`` at the arming cycle.
+Only one commit is armed at a time. The commit word is selected in exactly one cycle, among the
+valid words that enter the block in a cycle after the arming cycle:
+
+* Immediate policy: the first such word.
+* Boundary policy: the first such word presented with ``acq_boundary`` high. A pulse of
+  ``acq_boundary`` in a cycle without ``adc_valid``, after the arming cycle, is remembered and selects
+  the next valid word. With ``BOUNDARY_TIMEOUT`` = T nonzero, if no word is selected within T cycles
+  after the arming cycle, the first valid word after that is selected, and ``IRQ.BOUNDARY_TIMEOUT``
+  is set. T = 0 disables the timeout.
+
+The selected word is corrected with the new map and carries the marker and the new generation on the
+output. Every earlier word uses the old map and every later word the new one. Its word index is
+stored in ``COMMIT_INDEX``. A selected commit always completes, whatever happens after the selection
+cycle except ``rst_n``.
+
+Commands and their outcome
+--------------------------
+
+Commands arrive through ``CMD``. Each is carried out in one cycle or refused, with the result in
+``CMD_STATUS``. A refused command changes nothing. Only one command bit may be set in a write;
+a write with several command bits set is refused with code MULTIPLE.
+
+================= ===================================== ============================================
+Command           Allowed when                          Effect
+================= ===================================== ============================================
+ORDER_APPLY       ORDER_PENDING is a permutation        Order changes at the next word
+COMMIT (lane L)   No commit armed, spare in HOST, or    Arms a commit of the spare to L. From READY
+                  in READY with SPARE_LANE = L          the lane must match.
+REVERT            No commit armed, spare in PREVIOUS    Arms a commit of the spare to SPARE_LANE
+CANCEL            A commit armed and its word not yet   Disarms. A build result returns to READY,
+                  selected                              a revert to PREVIOUS, a host load to HOST.
+CLAIM             Spare in FREE, PREVIOUS or HOST       Spare becomes HOST
+RELEASE           Spare in HOST                         Spare becomes FREE
+DISCARD           Spare in READY                        Spare becomes FREE
+CURVE_CLEAR       No calibration running                Common curve becomes identity
+================= ===================================== ============================================
+
+A calibration waiting for its commit to complete ends with result CANCELLED when the host cancels it.
+
+Where requests meet
+-------------------
+
+* A host command and the build's claim of the spare in the same cycle: the claim wins and the host
+  command is refused with code BUSY.
+* A host table write and a commit selection in the same cycle cannot meet, because a write needs the
+  spare in FREE, PREVIOUS or HOST and a selection needs ARMED.
+* A cancel in the same cycle as the selection of the word: the selection wins and the cancel is
+  refused with code NOT_ALLOWED.
+* A calibration reset in the same cycle as the selection: the selection wins and the commit completes.
+* The retired table may still be read by words in flight. Writes to it are held for 4 cycles after the
+  selection cycle (the write fence).
+
+Histograms and calibration
+==========================
+
+Record
+------
+
+For each target sub-ADC the scheduler clears both histograms (2,048 cycles), then accumulates a record
+of 2^L eligible words, where L is ``RECORD_LOG2``. In relative mode every valid word during the
+record is eligible. The word index of the record's first eligible word is stored in
+``RECORD_INDEX``.
+
+Each eligible word gives two samples: the target sub-ADC's handled code to the target histogram, and
+the handled code of the reference sub-ADC to the reference histogram. Both are raw codes, never
+corrected values. A word is accepted into both histograms or into neither. It is not accepted when
+its slot was given to a host histogram read, or when either increment would pass 2^BIN_W - 1.
+``ACCEPTED_COUNT`` counts accepted words, ``ELIGIBLE_COUNT`` eligible words and ``OVERRANGE_COUNT``
+accepted words whose target overrange bit is set. The sum of each histogram always equals
+``ACCEPTED_COUNT``.
+
+Reference LFSR
+--------------
+
+The reference sub-ADC of each word comes from a 16-bit Fibonacci LFSR with the polynomial
+x^16 + x^14 + x^13 + x^11 + 1. One step is::
+
+    next = {state[14:0], state[15] ^ state[13] ^ state[12] ^ state[10]}
+
+The state is loaded with ``LFSR_SEED`` at the record's first eligible word, which uses the seed
+itself, and steps once after every valid word. The reference sub-ADC of a word is
+``state[LANE_W-1:0]`` (bits 3:0 in production). A seed of 0 is refused with PSLVERR.
+
+Calibration sequence
+--------------------
+
+``CTRL.START`` starts a round over the sub-ADCs in ``LANE_MASK``, in increasing order. Each
+calibration clears, accumulates, solves and builds, then arms the commit of its table at the
+commit policy. A record starts only when no commit is armed and the spare is not in HOST. After the
+statistics pass the build claims the spare, which succeeds only in FREE or PREVIOUS and only if the
+host has not claimed, written, committed, reverted or cancelled since the record started. The
+result of each calibration is written to ``STATUS.RESULT``, and the lane to ``STATUS.LANE``.
+With ``CTRL.CONTINUOUS`` set, rounds repeat until ``CTRL.STOP``. ``CTRL.STOP`` lets the current
+calibration finish and starts no new one.
+
+Result codes, in the order that decides between them:
+
+==== ============== ==========================================================================
+Code Name           Refused when
+==== ============== ==========================================================================
+0    OK             Committed
+1    RESET_ABORT    The calibration reset hit an accumulation, solve or build
+2    ACK_TIMEOUT    A cal_ack wait or pause passed ``ACK_TIMEOUT`` cycles (absolute mode)
+3    CLIPPING       The overrange count exceeds the clipping limit
+4    AMPLITUDE_LOW  The reference histogram is narrower than ``LIM_MIN_SPAN``, or, in absolute
+                    mode, bin 0 or bin 4095 of the target is empty
+5    TONE_LOCKED    The lane-distribution distance exceeds its limit
+6    MISSING_CODE   A bin inside the target's span is empty
+7    LOW_BIN_COUNT  A bin inside the target's span is below ``LIM_MIN_BIN``
+8    SPARE_BUSY     The build could not claim the spare
+9    NON_MONOTONIC  An entry falls below its predecessor by more than ``LIM_CLAMP``
+10   INL_LIMIT      An entry inside the span is further than ``LIM_INL`` from its code
+11   CANCELLED      The host cancelled the armed commit
+==== ============== ==========================================================================
+
+A refused calibration leaves the map and every live table unchanged. A spare that the build had
+claimed becomes FREE.
+
+Absolute mode and the calibration sine handshake are specified in *Ostrich-CAL numerics*,
+section *Absolute mode*, and are not yet built. ``CTRL.MODE`` = 1 is refused with PSLVERR until
+then.
+
+Host access
+===========
+
+APB timing
+----------
+
+The slave follows APB4. Register accesses complete in the access phase (``pready`` high at once).
+Window accesses hold ``pready`` low for wait states and every wait is bounded as given below.
+``pprot`` is ignored. ``pslverr`` is high only with ``pready`` and is given for:
+
+* an address outside every register and window,
+* a write to a read-only register or to the histogram window,
+* a write that sets a field to a value this document calls refused,
+* a table window write to a table that is not the spare, or to the spare in BUILD, READY or ARMED,
+* a table window write with ``pstrb`` other than 4'b1111.
+
+A register write honours ``pstrb`` byte by byte. A write ending with PSLVERR changes nothing.
+
+Table window
+------------
+
+The table window (byte addresses 0x8000 to 0x9FFC) holds word m of table ``TABLE_SEL`` at
+0x8000 + 4m, with entry 2m in bits 15:0 and entry 2m+1 in bits 31:16. Reads are allowed on every
+table at any time. A write goes to the spare only, in FREE, PREVIOUS or HOST. The first write in FREE
+or PREVIOUS makes the spare HOST. Each table has a lane copy and a host copy. Writes go to both,
+host reads come from the host copy, which the build also reads and writes. On the host copy, writes
+go first and reads are served round-robin. A read completes within 8 cycles of its access phase
+outside the init sweep.
+
+Histogram window
+----------------
+
+The histogram window (byte addresses 0x4000 to 0x7FFC) holds bin b of the histogram chosen by
+``HIST_SEL`` at 0x4000 + 4b. It is read-only. A read returns the bin including every increment
+accepted before the read's slot. During an accumulation the read takes the next word's slot, and
+that word is not accepted. During a solve it takes one slot in every 16 cycles. A read completes
+within 24 cycles of its access phase outside the init sweep and a histogram clear, and within
+2,072 cycles during a clear.
+
+Register map
+============
+
+Offsets are byte addresses. Undefined bits read 0 and ignore writes. Access: RW read-write, RO
+read-only, W1 write one to act (reads 0), W1C write one to clear.
+
+======= ================== ====== ========== =====================================================
+Offset  Name               Access Reset      Fields
+======= ================== ====== ========== =====================================================
+0x000   ID                 RO     0x4F535443 Block identifier
+0x004   PARAMS             RO     see text   [7:0] LANES, [15:8] CODE_W, [23:16] TABLES, [29:24] BIN_W
+0x008   CTRL               RW/W1  0          [0] START W1, [1] STOP W1, [2] CONTINUOUS, [3] CAL_RESET W1,
+                                             [4] MODE (0 relative, 1 absolute), [8] COMMIT_POLICY
+                                             (0 immediate, 1 boundary)
+0x00C   LANE_MASK          RW     0xFFFF     [15:0] one bit per sub-ADC
+0x010   RECORD_LOG2        RW     20         [5:0] L, 10 to 32, other values refused
+0x014   LFSR_SEED          RW     0xACE1     [15:0] nonzero
+0x018   ORDER_PENDING0     RW     0x76543210 [4s+3:4s] sub-ADC of slot s, slots 0 to 7
+0x01C   ORDER_PENDING1     RW     0xFEDCBA98 Slots 8 to 15
+0x020   ORDER_ACTIVE0      RO     0x76543210 Order in force, slots 0 to 7
+0x024   ORDER_ACTIVE1      RO     0xFEDCBA98 Slots 8 to 15
+0x028   OVR_CTRL           RW     0          [0] MODE
+0x02C   BOUNDARY_TIMEOUT   RW     0          [31:0] cycles, 0 disables
+0x030   ACK_TIMEOUT        RW     0x01000000 [31:0] cycles, 0 disables
+0x040   LIM_CLIP           RW     0x0010     [15:0] overrange fraction limit, units of 2^-16
+0x044   LIM_MIN_SPAN       RW     256        [12:0] minimum reference width in codes
+0x048   LIM_DIST           RW     0x0800     [15:0] distance limit, units of 2^-16 of N
+0x04C   LIM_MIN_BIN        RW     1          [31:0] minimum count of a bin inside the span
+0x050   LIM_INL            RW     0x0080     [15:0] maximum |entry - 16k|, 12.4
+0x054   LIM_CLAMP          RW     0x0004     [15:0] largest step down that is clamped, 12.4
+0x060   CMD                W1     0          [0] ORDER_APPLY, [1] COMMIT, [2] REVERT, [3] CANCEL,
+                                             [4] CLAIM, [5] RELEASE, [6] DISCARD, [7] CURVE_CLEAR,
+                                             [11:8] LANE for COMMIT
+0x064   CMD_STATUS         RO     0          [3:0] code of the last command (0 OK, 1 NOT_ALLOWED,
+                                             2 BUSY, 3 NOT_PERMUTATION, 4 MULTIPLE), [8] last refused
+0x070   STATUS             RO     0          [3:0] SEQ_STATE, [7:4] LANE, [11:8] RESULT,
+                                             [14:12] SPARE_STATE, [20:16] SPARE_TABLE,
+                                             [27:24] SPARE_LANE, [28] ARMED, [29] CURVE_VALID,
+                                             [30] INIT_BUSY, [31] BUSY
+0x080   MAP0..MAP3         RO     identity   Four registers. [8j+4:8j] table of sub-ADC 4r+j in MAPr
+0x090   GENERATION         RO     0          [15:0] map generation
+0x0A0   LANE_GEN0..7       RO     0          Eight registers. [15:0] sub-ADC 2r, [31:16] sub-ADC 2r+1
+0x0C0   COMMIT_INDEX_LO    RO     0          [31:0] word index of the last commit
+0x0C4   COMMIT_INDEX_HI    RO     0          [15:0] bits 47:32
+0x0C8   WORD_INDEX_LO      RO     0          [31:0] index of the next valid word. A read latches
+                                             the high half.
+0x0CC   WORD_INDEX_HI      RO     0          [15:0] latched bits 47:32
+0x0D0   RECORD_INDEX_LO    RO     0          [31:0] word index of the record's first word
+0x0D4   RECORD_INDEX_HI    RO     0          [15:0] bits 47:32
+0x0D8   ACCEPTED_LO/HI     RO     0          0x0D8 bits 31:0, 0x0DC bit 32
+0x0E0   ELIGIBLE_LO/HI     RO     0          0x0E0 bits 31:0, 0x0E4 bit 32
+0x0E8   OVERRANGE_LO/HI    RO     0          0x0E8 bits 31:0, 0x0EC bit 32
+0x0F0   IRQ_STATUS         W1C    0          [0] CAL_DONE, [1] CAL_REFUSED, [2] COMMIT,
+                                             [3] BOUNDARY_TIMEOUT, [4] CMD_REFUSED, [5] ROUND_DONE
+0x0F4   IRQ_ENABLE         RW     0          Same bits
+0x0F8   IRQ_RAW            RO     0          Events of the last cycle, same bits
+0x100   HIST_SEL           RW     0          [0] 0 target, 1 reference
+0x104   TABLE_SEL          RW     0          [4:0] table 0 to 16, other values refused
+0x4000  HIST window        RO                4,096 bins
+0x8000  TABLE window       RW                2,048 words of two entries
+======= ================== ====== ========== =====================================================
+
+``irq`` is the OR of ``IRQ_STATUS & IRQ_ENABLE`` and is registered, so it rises the cycle after the
+status bit is set. ``SEQ_STATE`` encodes 0 IDLE, 1 CLEAR, 2 ACCUMULATE, 3 STATS, 4 CLAIM, 5 SOLVE,
+6 WAIT_COMMIT, 7 CURVE. A write to ``CTRL`` with START while a calibration runs, or with CAL_RESET and
+START together, is refused with PSLVERR.

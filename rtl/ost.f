@@ -1,0 +1,43 @@
+// package and interfaces
+rtl/ost_pkg.sv
+rtl/ost_word_if.sv
+rtl/ost_tap_if.sv
+rtl/ost_map_if.sv
+rtl/ost_select_if.sv
+rtl/ost_lane_read_if.sv
+rtl/ost_table_host_if.sv
+rtl/ost_table_build_if.sv
+rtl/ost_table_ctrl_if.sv
+rtl/ost_ingress_ctrl_if.sv
+rtl/ost_hist_ctrl_if.sv
+rtl/ost_hist_read_if.sv
+rtl/ost_hist_host_if.sv
+rtl/ost_solve_ctrl_if.sv
+rtl/ost_match_if.sv
+rtl/ost_build_ctrl_if.sv
+
+// wrappers
+rtl/ost_sync.sv
+rtl/ost_ram_sp.sv
+rtl/ost_ram_1r1w.sv
+
+// correction path
+rtl/ost_ingress.sv
+rtl/ost_correct.sv
+
+// tables
+rtl/ost_tables.sv
+
+// histograms
+rtl/ost_hist.sv
+
+// solver and build
+rtl/ost_divider.sv
+rtl/ost_solve.sv
+rtl/ost_build.sv
+
+// control
+rtl/ost_seq.sv
+rtl/ost_regs.sv
+
+rtl/ost_top.sv

@@ -1,0 +1,14 @@
+// matched positions, ost_solve to ost_build, in increasing code order over the span
+interface ost_match_if #(
+    parameter int unsigned CODE_W = ost_pkg::CODE_W
+) ();
+  logic valid;
+  logic ready;
+  logic [CODE_W-1:0] code;
+  logic [CODE_W-1:0] reference_bin;
+  logic [ost_pkg::FRACTION_W-1:0] fraction;
+  logic last;
+
+  modport solve(output valid, code, reference_bin, fraction, last, input ready);
+  modport build(input valid, code, reference_bin, fraction, last, output ready);
+endinterface

@@ -1,0 +1,29 @@
+// scheduler to ost_solve
+interface ost_solve_ctrl_if #(
+    parameter int unsigned CODE_W = ost_pkg::CODE_W
+) ();
+  // statistics pass, then matching once the spare is claimed
+  logic stats_start;
+  logic match_start;
+  logic cal_reset;
+  ost_pkg::cal_mode_e mode;
+  logic [ost_pkg::LOG2_W-1:0] record_log2;
+  logic [ost_pkg::COUNT_W-1:0] accepted;
+  logic [ost_pkg::COUNT_W-1:0] overrange;
+
+  logic stats_done;
+  ost_pkg::result_e stats_result;
+  logic [CODE_W-1:0] span_low;
+  logic [CODE_W-1:0] span_high;
+  logic match_done;
+  logic busy;
+
+  modport seq(
+      output stats_start, match_start, cal_reset, mode, record_log2, accepted, overrange,
+      input stats_done, stats_result, span_low, span_high, match_done, busy
+  );
+  modport solve(
+      input stats_start, match_start, cal_reset, mode, record_log2, accepted, overrange,
+      output stats_done, stats_result, span_low, span_high, match_done, busy
+  );
+endinterface
