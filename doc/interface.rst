@@ -110,8 +110,8 @@ word carries sub-ADC ``ORDER_ACTIVE[s]`` corrected through that sub-ADC's table.
 histograms belong to sub-ADCs, never to slots.
 
 The host writes ``ORDER_PENDING`` and then ``CMD.ORDER_APPLY``. If ``ORDER_PENDING`` is a
-permutation, the order changes at the first valid word that enters the block after the command cycle
-and applies to every slot of that word and every later word. Otherwise the command is refused with
+permutation, the order changes at the first valid word presented in the command cycle or later, and
+applies to every slot of that word and every later word. Otherwise the command is refused with
 ``CMD_STATUS`` code NOT_PERMUTATION and nothing changes. Reset order: slot s carries sub-ADC s.
 
 Overrange handling
@@ -164,15 +164,18 @@ lane generation. Sources of a commit:
 * the host command ``CMD.REVERT``, from PREVIOUS, to ``SPARE_LANE``.
 
 A commit is first armed (state ARMED), with the policy in ``CTRL.COMMIT_POLICY`` at the arming cycle.
-Only one commit is armed at a time. The commit word is selected in exactly one cycle, among the
-valid words that enter the block in a cycle after the arming cycle:
+A host command arms in its command cycle, and the scheduler arms a build result in the cycle after
+the build ends. Only one commit is armed at a time. The commit word is selected in exactly one
+cycle, among the valid words presented on the ADC port in the arming cycle or later (the
+candidates):
 
-* Immediate policy: the first such word.
-* Boundary policy: the first such word presented with ``acq_boundary`` high. A pulse of
-  ``acq_boundary`` in a cycle without ``adc_valid``, after the arming cycle, is remembered and selects
-  the next valid word. With ``BOUNDARY_TIMEOUT`` = T nonzero, if no word is selected within T cycles
-  after the arming cycle, the first valid word after that is selected, and ``IRQ.BOUNDARY_TIMEOUT``
-  is set. T = 0 disables the timeout.
+* Immediate policy: the first candidate.
+* Boundary policy: the first candidate presented with ``acq_boundary`` high. A pulse of
+  ``acq_boundary`` in the arming cycle or later, in a cycle without ``adc_valid``, is remembered and
+  selects the next candidate. The memory is cleared by the selection, a cancel and either reset.
+* Boundary timeout: with ``BOUNDARY_TIMEOUT`` = T nonzero, the first candidate presented in the
+  cycle T after the arming cycle or later is selected even without a pulse. ``IRQ.BOUNDARY_TIMEOUT``
+  is set when a word is selected for this reason alone. T = 0 disables the timeout.
 
 The selected word is corrected with the new map and carries the marker and the new generation on the
 output. Every earlier word uses the old map and every later word the new one. Its word index is
@@ -182,8 +185,9 @@ cycle except ``rst_n``.
 Commands and their outcome
 --------------------------
 
-Commands arrive through ``CMD``. Each is carried out in one cycle or refused, with the result in
-``CMD_STATUS``. A refused command changes nothing. Only one command bit may be set in a write;
+A write to ``CMD`` or ``CTRL`` acts in the cycle after its APB access phase, the command cycle.
+Commands arrive through ``CMD``. Each is carried out in its command cycle or refused, with the result
+in ``CMD_STATUS``. A refused command changes nothing. Only one command bit may be set in a write;
 a write with several command bits set is refused with code MULTIPLE.
 
 ================= ===================================== ============================================
@@ -223,9 +227,9 @@ Record
 ------
 
 For each target sub-ADC the scheduler clears both histograms (2,048 cycles), then accumulates a record
-of 2^L eligible words, where L is ``RECORD_LOG2``. In relative mode every valid word during the
-record is eligible. The word index of the record's first eligible word is stored in
-``RECORD_INDEX``.
+of 2^L eligible words, where L is ``RECORD_LOG2``. The record's first word is the first valid word
+after the record opens, and its word index is stored in ``RECORD_INDEX``. In relative mode every
+valid word from the first word on is eligible until the record is full.
 
 Each eligible word gives two samples: the target sub-ADC's handled code to the target histogram, and
 the handled code of the reference sub-ADC to the reference histogram. Both are raw codes, never
@@ -243,8 +247,9 @@ x^16 + x^14 + x^13 + x^11 + 1. One step is::
 
     next = {state[14:0], state[15] ^ state[13] ^ state[12] ^ state[10]}
 
-The state is loaded with ``LFSR_SEED`` at the record's first eligible word, which uses the seed
-itself, and steps once after every valid word. The reference sub-ADC of a word is
+The state is loaded with ``LFSR_SEED`` at the record's first word, which uses the seed itself, and
+steps once after every valid word. The reference sub-ADC of the record's n-th word (n = 0, 1, ...)
+is therefore taken from the seed advanced n steps. The reference sub-ADC of a word is
 ``state[LANE_W-1:0]`` (bits 3:0 in production). A seed of 0 is refused with PSLVERR.
 
 Calibration sequence

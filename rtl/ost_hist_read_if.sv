@@ -15,7 +15,7 @@ interface ost_hist_read_if #(
   logic reference_data_valid;
   logic [1:0][BIN_W-1:0] reference_data;
 
-  modport solve(
+  modport solver(
       output target_valid, target_addr, reference_valid, reference_addr,
       input target_ready, target_data_valid, target_data, reference_ready, reference_data_valid,
       reference_data

@@ -9,6 +9,6 @@ interface ost_match_if #(
   logic [ost_pkg::FRACTION_W-1:0] fraction;
   logic last;
 
-  modport solve(output valid, code, reference_bin, fraction, last, input ready);
+  modport solver(output valid, code, reference_bin, fraction, last, input ready);
   modport build(input valid, code, reference_bin, fraction, last, output ready);
 endinterface

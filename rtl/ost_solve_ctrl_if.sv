@@ -22,7 +22,7 @@ interface ost_solve_ctrl_if #(
       output stats_start, match_start, cal_reset, mode, record_log2, accepted, overrange,
       input stats_done, stats_result, span_low, span_high, match_done, busy
   );
-  modport solve(
+  modport solver(
       input stats_start, match_start, cal_reset, mode, record_log2, accepted, overrange,
       output stats_done, stats_result, span_low, span_high, match_done, busy
   );
