@@ -369,6 +369,7 @@ Offset  Name               Access Reset      Fields
                                              [14:12] SPARE_STATE, [20:16] SPARE_TABLE,
                                              [27:24] SPARE_LANE, [28] ARMED, [29] CURVE_VALID,
                                              [30] INIT_BUSY, [31] BUSY
+0x074   FRONT_END          RO     0          [0] cal_req, [1] cal_ack after the synchronizer
 0x080   MAP0..MAP3         RO     identity   Four registers. [8j+4:8j] table of sub-ADC 4r+j in MAPr
 0x090   GENERATION         RO     0          [15:0] map generation
 0x0A0   LANE_GEN0..7       RO     0          Eight registers. [15:0] sub-ADC 2r, [31:16] sub-ADC 2r+1
