@@ -1,6 +1,6 @@
-==============================
+===============================
 Ostrich-CAL interface reference
-==============================
+===============================
 
 Ostrich-CAL corrects the 16 sub-ADC outputs of one oscilloscope channel through per-sub-ADC tables,
 and computes new tables in the background from code-density histograms. This document specifies what
@@ -358,7 +358,7 @@ Offset  Name               Access Reset      Fields
 0x044   LIM_MIN_SPAN       RW     256        [12:0] minimum reference width in codes
 0x048   LIM_DIST           RW     0x0800     [15:0] distance limit, units of 2^-16 of N
 0x04C   LIM_MIN_BIN        RW     1          [31:0] minimum count of a bin inside the span
-0x050   LIM_INL            RW     0x0080     [15:0] maximum |entry - 16k|, 12.4
+0x050   LIM_INL            RW     0x0080     [15:0] maximum distance of an entry from 16k, 12.4
 0x054   LIM_CLAMP          RW     0x0004     [15:0] largest step down that is clamped, 12.4
 0x060   CMD                W1     0          [0] ORDER_APPLY, [1] COMMIT, [2] REVERT, [3] CANCEL,
                                              [4] CLAIM, [5] RELEASE, [6] DISCARD, [7] CURVE_CLEAR,

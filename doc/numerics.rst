@@ -24,7 +24,7 @@ first_r, last_r     Lowest and highest k with h_r(k) > 0
 width_r             last_r - first_r + 1, or 0 if the reference is empty
 k_lo, k_hi          The target's span, first_t + 1 and last_t - 1. The extreme occupied codes
                     are left out because the signal covers them only in part.
-dist                The largest |C_t(k) - C_r(k)| over k
+dist                The largest absolute value of C_t(k) - C_r(k) over k
 zero_in_span        Some h_t(k) = 0 with k_lo <= k <= k_hi
 low_in_span         Some h_t(k) < LIM_MIN_BIN with k_lo <= k <= k_hi
 =================== ==========================================================================
@@ -103,7 +103,7 @@ The build walks k from 0 to 4095 and produces the final entries b(k)::
     b(k) = b(k-1)      if b(k-1) - a(k) <= LIM_CLAMP
     otherwise          NON_MONOTONIC
 
-Then INL_LIMIT applies if |b(k) - 16k| > LIM_INL for some k in the span. NON_MONOTONIC takes
+Then INL_LIMIT applies if the absolute value of b(k) - 16k exceeds LIM_INL for some k in the span. NON_MONOTONIC takes
 precedence over INL_LIMIT whatever the codes at which they occur. The build writes every word
 m = 0 to 2047 as {b(2m+1), b(2m)} into the spare before it decides.
 

@@ -1,0 +1,64 @@
+=============
+Design review
+=============
+
+The plan was reviewed before design work by reading it against the requirements. Each row gives the
+failing case that was shown, its severity, the fix taken into the plan (or the reason for none), and
+the test or run that covers it. "None yet" means that no test of the case runs today.
+
+First review
+============
+
+== ================================================================ ======== ================================================ ==========================================
+#  Failing case                                                     Severity Fix                                              Covered by
+== ================================================================ ======== ================================================ ==========================================
+1  Relative results on the raw scale spliced onto the old table: a  High     Entries outside the span are the current         Top-level test ``seams``
+   lane 2 LSB low gets entry(3800) = 3802 next to a kept                     table's, shifted by the change at the nearest
+   entry(3801) = 3801 and is refused as NON_MONOTONIC every round.           span edge. The scale question is settled by
+                                                                             the common curve (second review, case 1).
+2  A host write to a READY or ARMED spare mixed a factory load into High     Host writes and claims only in FREE, PREVIOUS    Tables unit bench, host writes in every
+   a build result that was then committed.                                   and HOST, PSLVERR otherwise.                     spare state
+3  A host read of the spare in the cycle of a build write dropped   Medium   Writes first, then reads round-robin, bounded    Tables unit bench, reads during writes and
+   one of them. A window access in the first cycle after rst_n met           wait. Window accesses wait for the init sweep.   in the first cycle after rst_n. Top-level
+   the init sweep.                                                                                                            test ``reset_mid_traffic``
+4  A small unlocked sine was refused as TONE_LOCKED.                Medium   AMPLITUDE_LOW comes first and is measured on     None yet (absolute mode not built)
+                                                                             the reference width.
+5  Counts overflowed at the longest record (2^32 words read as 0,   High     33-bit counters and sums, 34-bit centres,        Solve unit bench at L = 32 and the widest
+   and C/N divided by zero).                                                 a common shift before the 32-bit divider.        divisor. Histogram bench with narrow bins
+6  A boundary pulse that never came left the commit armed forever.  High     Selection from the candidates in one cycle, a    Ingress selection checker. Top-level
+   A pulse in the arming cycle had no defined outcome.                       boundary timeout, host cancel.                   boundary tests: none yet
+7  cal_req rose on a stale cal_ack and accumulated user-signal      High     Four-phase handshake, timeout on every wait,     None yet (absolute mode not built)
+   words. An early cal_ack drop hung the scheduler.                          guard window around each edge.
+8  The calibration reset could cut a commit in half, and left a     High     The armed commit and the spare state live in     Tables unit bench, calibration reset
+   spare in BUILD with no owner.                                             ost_tables. A selected commit completes.         before, in and after the selection cycle
+9  The spare was unguarded between record start and build, and a    High     A record starts only with no armed commit and    None yet at the top level
+   solve waiting for it broke the budget.                                    the spare not held by the host. One-cycle
+                                                                             claim, or SPARE_BUSY.
+10 The full acceptance runs fit no CI budget.                       High     A separate target runs them. Per-landing tests   None yet (no full-acceptance target)
+                                                                             use fewer lanes and say so.
+11 The 1/16 LSB agreement cannot be judged on rebuilt levels, and   Medium   Comparison on centres, widths fixed.             None yet (absolute mode not built)
+   no widths were given.
+12 A clear at one 32-bit word a cycle takes 4,096 cycles, not the   Medium   Histogram words of two bins with a write         Top-level test ``clear_timing``, histogram
+   2,048 claimed.                                                            enable per bin.                                  unit bench
+== ================================================================ ======== ================================================ ==========================================
+
+Second review
+=============
+
+== ================================================================ ======== ================================================ ==========================================
+#  Failing case                                                     Severity Fix                                              Covered by
+== ================================================================ ======== ================================================ ==========================================
+1  A reference taken after correction moves with every commit.      High     The reference takes raw codes, which no commit   None yet (needs absolute mode)
+   With 2^24-word records each table carries about 0.7 LSB rms of            can move, and matched positions pass through
+   sampling error, of which 2/17 stays in the common curve every             one stored common curve, identity until an
+   round, so after 100 rounds the curve has wandered about 3.3 LSB           absolute calibration writes it.
+   rms and the absolute result is lost.
+2  Matching each lane to the current corrected ensemble cannot      High     Every calibration of a round matches to the      Model-level case ``round_spur`` (see
+   meet 20 dB in one round: with INL scaled by sin(2 pi i/16) the            same raw reference.                              *Ostrich-CAL verification*)
+   lanes still differ after the round and the spur falls 14.3 dB.
+3  A cancelled or reset commit left the spare in READY, which only  High     DISCARD command (READY to FREE). Cancel returns  Tables unit bench, directed cases
+   a commit could leave, so every later calibration ended in                 a revert to PREVIOUS and a host load to HOST.
+   SPARE_BUSY.                                                               The calibration reset frees a build result.
+4  A boundary pulse in a cycle without a valid word was lost, so    Medium   A pulse after arming without a valid word is     None yet at the top level
+   the commit stayed armed while pulses fell in gaps.                        remembered and selects the next candidate.
+== ================================================================ ======== ================================================ ==========================================
