@@ -1,0 +1,150 @@
+module ost_ingress_checker #(
+    parameter int unsigned LANES = ost_pkg::LANES
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic adc_valid,
+    input logic init_busy,
+    input logic s1_valid,
+    input logic s1_boundary,
+    input logic boundary_held,
+
+    input logic armed,
+    input logic arm_start,
+    input ost_pkg::commit_policy_e policy,
+    input logic select,
+    input logic [ost_pkg::INDEX_W-1:0] select_index,
+    input logic select_timeout,
+
+    input logic word_valid,
+    input logic word_marker,
+    input logic [ost_pkg::INDEX_W-1:0] word_index,
+    input logic [LANES-1:0][$clog2(LANES)-1:0] slot_lane,
+
+    input logic tap_valid,
+    input logic tap_in_record,
+
+    input logic record_open,
+    input logic record_started,
+    input logic [ost_pkg::INDEX_W-1:0] record_index,
+    input logic [ost_pkg::INDEX_W-1:0] next_index,
+    input logic [LANES-1:0][$clog2(LANES)-1:0] order_active
+);
+
+  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned INDEX_W = ost_pkg::INDEX_W;
+
+  logic selected;
+  logic [INDEX_W-1:0] taken_count;
+  logic [INDEX_W-1:0] word_count;
+
+  function automatic logic is_permutation(input logic [LANES-1:0][LANE_W-1:0] order);
+    logic [LANES-1:0] seen;
+    seen = '0;
+    for (int slot = 0; slot < LANES; slot++) begin
+      seen[order[slot]] = 1'b1;
+    end
+    return &seen;
+  endfunction
+
+  // reference counts and the select of the current arming
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      selected <= 1'b0;
+      taken_count <= '0;
+      word_count <= '0;
+    end else begin
+      if (arm_start) begin
+        selected <= 1'b0;
+      end else if (select) begin
+        selected <= 1'b1;
+      end
+      if (adc_valid && !init_busy) begin
+        taken_count <= taken_count + 1'b1;
+      end
+      if (word_valid) begin
+        word_count <= word_count + 1'b1;
+      end
+    end
+  end
+
+  // latency and valid
+  assert property (@(posedge clk) disable iff (!rst_n) word_valid == ($past(
+      rst_n
+  ) && $past(
+      adc_valid && !init_busy && rst_n, 2
+  )));
+  assert property (@(posedge clk) disable iff (!rst_n) tap_valid == word_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) word_marker |-> word_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) tap_in_record |-> tap_valid);
+
+  // word index
+  assert property (@(posedge clk) disable iff (!rst_n) next_index == taken_count);
+  assert property (@(posedge clk) disable iff (!rst_n) word_valid |-> word_index == word_count);
+
+  // commit selection
+  assert property (@(posedge clk) disable iff (!rst_n) select |-> armed && s1_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) select |-> !selected);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      select_timeout |-> select && policy == ost_pkg::POLICY_BOUNDARY);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      armed && s1_valid && policy == ost_pkg::POLICY_IMMEDIATE |-> select);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      armed && s1_valid && (s1_boundary || boundary_held) |-> select);
+  assert property (@(posedge clk) disable iff (!rst_n) boundary_held |-> $past(armed));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> word_marker == $past(
+      select
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) word_marker |-> word_index == $past(
+      select_index
+  ));
+
+  // record
+  assert property (@(posedge clk) disable iff (!rst_n) record_started |-> $past(record_open));
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      record_started
+  ) |-> tap_in_record && record_index == word_index);
+
+  // order
+  assert property (@(posedge clk) disable iff (!rst_n) is_permutation(order_active));
+  assert property (@(posedge clk) disable iff (!rst_n) word_valid |-> is_permutation(slot_lane));
+
+  cover property (@(posedge clk) disable iff (!rst_n) select && policy == ost_pkg::POLICY_IMMEDIATE);
+  cover property (@(posedge clk) disable iff (!rst_n) select && s1_boundary);
+  cover property (@(posedge clk) disable iff (!rst_n) select && boundary_held && !s1_boundary);
+  cover property (@(posedge clk) disable iff (!rst_n) select_timeout);
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(armed) && !$past(select));
+
+endmodule
+
+bind ost_ingress ost_ingress_checker #(
+    .LANES(LANES)
+) u_ingress_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .adc_valid     (adc_valid),
+    .init_busy     (init_busy),
+    .s1_valid      (s1_valid),
+    .s1_boundary   (s1_boundary),
+    .boundary_held (boundary_held),
+    .armed         (select.armed),
+    .arm_start     (select.arm_start),
+    .policy        (select.policy),
+    .select        (select.select),
+    .select_index  (select.select_index),
+    .select_timeout(select.select_timeout),
+    .word_valid    (word.valid),
+    .word_marker   (word.marker),
+    .word_index    (word.index),
+    .slot_lane     (word.slot_lane),
+    .tap_valid     (tap.valid),
+    .tap_in_record (tap.in_record),
+    .record_open   (ctrl.record_open),
+    .record_started(ctrl.record_started),
+    .record_index  (ctrl.record_index),
+    .next_index    (ctrl.word_index),
+    .order_active  (ctrl.order_active)
+);
