@@ -29,10 +29,14 @@ rtl/ost_correct.sv
 rtl/ost_tables.sv
 
 // histograms
+rtl/ost_hist_pipe.sv
 rtl/ost_hist.sv
 
 // solver and build
+rtl/ost_solve_fifo.sv
+rtl/ost_solve_reader.sv
 rtl/ost_divider.sv
+rtl/ost_solve_match.sv
 rtl/ost_solve.sv
 rtl/ost_build.sv
 
