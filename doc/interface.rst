@@ -308,6 +308,9 @@ Window accesses hold ``pready`` low for wait states and every wait is bounded as
 * a table window write with ``pstrb`` other than 4'b1111.
 
 A register write honours ``pstrb`` byte by byte. A write ending with PSLVERR changes nothing.
+A register read returns the register as it stands in the setup phase. A read whose setup phase is a
+command cycle sees that command's result in ``CMD_STATUS`` and ``STATUS.BUSY`` only. A window access
+completes (``pready`` high) in the cycle after the unit behind the window answers.
 
 Table window
 ------------
@@ -394,6 +397,18 @@ Offset  Name               Access Reset      Fields
 ======= ================== ====== ========== =====================================================
 
 ``irq`` is the OR of ``IRQ_STATUS & IRQ_ENABLE`` and is registered, so it rises the cycle after the
-status bit is set. ``SEQ_STATE`` encodes 0 IDLE, 1 CLEAR, 2 ACCUMULATE, 3 STATS, 4 CLAIM, 5 SOLVE,
+status bit is set. The events are:
+
+================ ==========================================================================
+Bit              Set when
+================ ==========================================================================
+CAL_DONE         A calibration ends with result OK
+CAL_REFUSED      A calibration ends with any other result, RESET_ABORT and CANCELLED included
+COMMIT           Any commit takes effect (its selection cycle)
+BOUNDARY_TIMEOUT A commit word was selected by the boundary timeout alone
+CMD_REFUSED      A command is refused
+ROUND_DONE       The last lane of the mask ends, or at once for an empty mask. A round cut short
+                 by STOP or the calibration reset sets no ROUND_DONE.
+================ ========================================================================== ``SEQ_STATE`` encodes 0 IDLE, 1 CLEAR, 2 ACCUMULATE, 3 STATS, 4 CLAIM, 5 SOLVE,
 6 WAIT_COMMIT, 7 CURVE. A write to ``CTRL`` with START while a calibration runs, or with CAL_RESET and
 START together, is refused with PSLVERR.

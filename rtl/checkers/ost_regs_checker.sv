@@ -1,0 +1,145 @@
+module ost_regs_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic [15:2] paddr,
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic [3:0] pstrb,
+    input logic pready,
+    input logic pslverr,
+    input logic irq,
+    input logic [5:0] irq_status,
+    input logic [5:0] irq_enable,
+    input logic start,
+    input logic cal_reset,
+    input logic [2:0] ctrl_commands,
+    input logic [7:0] cmd_commands,
+    input logic table_request,
+    input logic table_write,
+    input logic [7:0] table_index,
+    input logic [15:0] table_addr,
+    input logic [31:0] table_wdata,
+    input logic table_done,
+    input logic hist_request,
+    input logic hist_select,
+    input logic [15:0] hist_bin,
+    input logic hist_done
+);
+
+  logic register_address;
+  logic ctrl_address;
+  logic cmd_address;
+  logic write_done;
+
+  assign register_address = paddr[15:14] == 2'b00;
+  assign ctrl_address = {paddr, 2'b00} == 16'h008;
+  assign cmd_address = {paddr, 2'b00} == 16'h060;
+  assign write_done = psel && penable && pwrite && pready && !pslverr;
+
+  // APB
+  ready_only_in_access :
+  assert property (@(posedge clk) pready |-> psel && penable && rst_n);
+
+  error_only_with_ready :
+  assert property (@(posedge clk) pslverr |-> pready);
+
+  register_access_without_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n && psel && !penable
+  ) && psel && penable && register_address |-> pready);
+
+  // windows
+  table_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_request && !table_done |=> table_request &&
+      $stable(
+      {table_write, table_index, table_addr, table_wdata}
+  ));
+
+  table_request_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_request |-> psel && penable && !pready);
+
+  table_write_whole_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_request && table_write |-> pstrb == 4'b1111);
+
+  hist_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hist_request && !hist_done |=> hist_request && $stable(
+      {hist_select, hist_bin}
+  ));
+
+  hist_request_read_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hist_request |-> psel && penable && !pwrite && !pready);
+
+  window_ready_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (table_request && table_done) || (hist_request && hist_done) |=> pready);
+
+  // commands follow an accepted write by one cycle
+  ctrl_command_from_write :
+  assert property (@(posedge clk) disable iff (!rst_n) |ctrl_commands |-> $past(
+      write_done && ctrl_address
+  ));
+
+  cmd_command_from_write :
+  assert property (@(posedge clk) disable iff (!rst_n) |cmd_commands |-> $past(
+      write_done && cmd_address
+  ));
+
+  one_host_command :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cmd_commands));
+
+  never_start_with_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !(start && cal_reset));
+
+  // interrupt
+  irq_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> irq == $past(
+      |(irq_status & irq_enable)
+  ));
+
+endmodule
+
+bind ost_regs ost_regs_checker u_regs_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .paddr(paddr[15:2]),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .pstrb(pstrb),
+    .pready(pready),
+    .pslverr(pslverr),
+    .irq(irq),
+    .irq_status(irq_status_q),
+    .irq_enable(irq_enable_q),
+    .start(command.start),
+    .cal_reset(command.cal_reset),
+    .ctrl_commands({command.start, command.stop, command.cal_reset}),
+    .cmd_commands({
+      command.order_apply,
+      command.commit,
+      command.revert,
+      command.cancel,
+      command.claim,
+      command.release_spare,
+      command.discard,
+      command.curve_clear
+    }),
+    .table_request(table_host.request),
+    .table_write(table_host.write),
+    .table_index(8'(table_host.table_index)),
+    .table_addr(16'(table_host.addr)),
+    .table_wdata(32'(table_host.wdata)),
+    .table_done(table_host.done),
+    .hist_request(hist_host.request),
+    .hist_select(hist_host.select_reference),
+    .hist_bin(16'(hist_host.bin)),
+    .hist_done(hist_host.done)
+);
