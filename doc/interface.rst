@@ -399,16 +399,18 @@ Offset  Name               Access Reset      Fields
 ``irq`` is the OR of ``IRQ_STATUS & IRQ_ENABLE`` and is registered, so it rises the cycle after the
 status bit is set. The events are:
 
-================ ==========================================================================
+================ ================================================================================
 Bit              Set when
-================ ==========================================================================
+================ ================================================================================
 CAL_DONE         A calibration ends with result OK
 CAL_REFUSED      A calibration ends with any other result, RESET_ABORT and CANCELLED included
 COMMIT           Any commit takes effect (its selection cycle)
 BOUNDARY_TIMEOUT A commit word was selected by the boundary timeout alone
 CMD_REFUSED      A command is refused
-ROUND_DONE       The last lane of the mask ends, or at once for an empty mask. A round cut short
-                 by STOP or the calibration reset sets no ROUND_DONE.
-================ ========================================================================== ``SEQ_STATE`` encodes 0 IDLE, 1 CLEAR, 2 ACCUMULATE, 3 STATS, 4 CLAIM, 5 SOLVE,
+ROUND_DONE       The last lane of the mask ends, or at once for an empty mask. A round cut
+                 short by STOP or the calibration reset sets no ROUND_DONE.
+================ ================================================================================
+
+``SEQ_STATE`` encodes 0 IDLE, 1 CLEAR, 2 ACCUMULATE, 3 STATS, 4 CLAIM, 5 SOLVE,
 6 WAIT_COMMIT, 7 CURVE. A write to ``CTRL`` with START while a calibration runs, or with CAL_RESET and
 START together, is refused with PSLVERR.
