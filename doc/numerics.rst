@@ -63,7 +63,9 @@ and has h_r(j) > 0. The fraction of bin j below the centre is::
     f   = min(2^20 - 1, floor((num >> s) * 2^20 / (den >> s)))
 
 The shift s is the same for every division of a calibration and keeps the divisor within 32 bits.
-The matched position on the reference scale is j - 1/2 + f / 2^20.
+If the shifted divisor is 0 (h_r(j) = 1 with s = 2), f = 2^20 - 1. The matched position on the
+reference scale is j - 1/2 + f / 2^20. The search for j never passes bin 4095, so histograms whose
+sums disagree cannot stall it.
 
 Common curve
 ------------
@@ -103,7 +105,8 @@ The build walks k from 0 to 4095 and produces the final entries b(k)::
     b(k) = b(k-1)      if b(k-1) - a(k) <= LIM_CLAMP
     otherwise          NON_MONOTONIC
 
-Then INL_LIMIT applies if the absolute value of b(k) - 16k exceeds LIM_INL for some k in the span. NON_MONOTONIC takes
+After a refused step the walk goes on with b(k) = a(k), unclamped, so that every word is still
+written. Then INL_LIMIT applies if the absolute value of b(k) - 16k exceeds LIM_INL for some k in the span. NON_MONOTONIC takes
 precedence over INL_LIMIT whatever the codes at which they occur. The build writes every word
 m = 0 to 2047 as {b(2m+1), b(2m)} into the spare before it decides.
 

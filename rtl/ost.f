@@ -38,6 +38,7 @@ rtl/ost_solve_reader.sv
 rtl/ost_divider.sv
 rtl/ost_solve_match.sv
 rtl/ost_solve.sv
+rtl/ost_build_entry.sv
 rtl/ost_build.sv
 
 // control

@@ -15,7 +15,10 @@ module ost_ram_sp #(
 
   if (WORDS == MACRO_WORDS && WIDTH <= MACRO_WIDTH) begin : g_macro
     logic [MACRO_WIDTH-1:0] macro_wdata;
+    // the macro's bits above WIDTH are written 0 and never used
+    /* verilator lint_off UNUSEDSIGNAL */
     logic [MACRO_WIDTH-1:0] macro_rdata;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     assign macro_wdata = MACRO_WIDTH'(wdata);
     assign rdata = macro_rdata[WIDTH-1:0];

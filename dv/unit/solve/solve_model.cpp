@@ -1,0 +1,280 @@
+// reference of the statistics pass, matching and build, written from the numerics document
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <random>
+#include <vector>
+
+namespace {
+
+constexpr int kCodes = 4096;
+constexpr int kWords = kCodes / 2;
+
+enum Result {
+  kOk = 0,
+  kClipping = 3,
+  kAmplitudeLow = 4,
+  kToneLocked = 5,
+  kMissingCode = 6,
+  kLowBinCount = 7,
+  kNonMonotonic = 9,
+  kInlLimit = 10,
+};
+
+struct State {
+  std::vector<uint64_t> target = std::vector<uint64_t>(kCodes, 0);
+  std::vector<uint64_t> reference = std::vector<uint64_t>(kCodes, 0);
+  std::vector<uint32_t> old_entry = std::vector<uint32_t>(kCodes, 0);
+  std::vector<int32_t> curve = std::vector<int32_t>(kCodes, 0);
+  std::vector<uint32_t> word = std::vector<uint32_t>(kWords, 0);
+  std::vector<uint32_t> match_bin = std::vector<uint32_t>(kCodes, 0);
+  std::vector<uint32_t> match_fraction = std::vector<uint32_t>(kCodes, 0);
+  uint64_t overrange = 0;
+  uint64_t distance = 0;
+  int span_low = 0;
+  int span_high = 0;
+  int build_result = 0;
+};
+
+State g;
+
+int64_t floor_div(int64_t a, int64_t b) {
+  int64_t q = a / b;
+  if ((a % b != 0) && ((a < 0) != (b < 0))) q--;
+  return q;
+}
+
+int64_t clamp64(int64_t x, int64_t lo, int64_t hi) { return std::max(lo, std::min(hi, x)); }
+
+// 1/32 LSB levels of reference code j, identity while the curve is not valid
+int64_t level(int j, bool curve_valid) {
+  if (!curve_valid) return 32LL * j - 16;
+  return g.curve[j];
+}
+
+int64_t upper_level(int j, bool curve_valid) {
+  if (j == kCodes - 1) return level(j, curve_valid) + 32;
+  return level(j + 1, curve_valid);
+}
+
+}  // namespace
+
+extern "C" {
+
+void model_clear() { g = State(); }
+
+void model_set_bin(int which, int k, long long value) {
+  (which ? g.reference : g.target)[k] = static_cast<uint64_t>(value);
+}
+
+long long model_get_bin(int which, int k) {
+  return static_cast<long long>((which ? g.reference : g.target)[k]);
+}
+
+void model_set_old(int k, int entry) { g.old_entry[k] = static_cast<uint32_t>(entry) & 0xFFFF; }
+int model_get_old(int k) { return static_cast<int>(g.old_entry[k]); }
+void model_set_curve(int j, int value) { g.curve[j] = value; }
+int model_get_curve(int j) { return g.curve[j]; }
+long long model_overrange() { return static_cast<long long>(g.overrange); }
+
+long long model_accepted() {
+  uint64_t n = 0;
+  for (int k = 0; k < kCodes; k++) n += g.target[k];
+  return static_cast<long long>(n);
+}
+
+// statistics pass; returns the result code and keeps the span
+int model_stats(long long accepted, long long overrange, int lim_clip, int lim_min_span,
+                int lim_dist, long long lim_min_bin) {
+  const uint64_t n = static_cast<uint64_t>(accepted);
+  const uint64_t o = static_cast<uint64_t>(overrange);
+  int first_t = -1, last_t = -1, first_r = -1, last_r = -1;
+  for (int k = 0; k < kCodes; k++) {
+    if (g.target[k] > 0) {
+      if (first_t < 0) first_t = k;
+      last_t = k;
+    }
+    if (g.reference[k] > 0) {
+      if (first_r < 0) first_r = k;
+      last_r = k;
+    }
+  }
+  const int width_r = first_r < 0 ? 0 : last_r - first_r + 1;
+  const int k_lo = first_t + 1;
+  const int k_hi = last_t - 1;
+  uint64_t ct = 0, cr = 0, dist = 0;
+  bool zero_in_span = false, low_in_span = false;
+  for (int k = 0; k < kCodes; k++) {
+    ct += g.target[k];
+    cr += g.reference[k];
+    const uint64_t d = ct > cr ? ct - cr : cr - ct;
+    dist = std::max(dist, d);
+    if (first_t >= 0 && k >= k_lo && k <= k_hi) {
+      if (g.target[k] == 0) zero_in_span = true;
+      if (g.target[k] < static_cast<uint64_t>(lim_min_bin)) low_in_span = true;
+    }
+  }
+  g.distance = dist;
+  g.span_low = first_t < 0 ? 0 : (k_lo & (kCodes - 1));
+  g.span_high = first_t < 0 ? 0 : (k_hi & (kCodes - 1));
+  const unsigned __int128 clip_lhs = static_cast<unsigned __int128>(o) << 16;
+  const unsigned __int128 clip_rhs = static_cast<unsigned __int128>(lim_clip) * n;
+  const unsigned __int128 dist_lhs = static_cast<unsigned __int128>(dist) << 16;
+  const unsigned __int128 dist_rhs = static_cast<unsigned __int128>(lim_dist) * n;
+  if (clip_lhs > clip_rhs) return kClipping;
+  if (width_r < lim_min_span || first_t < 0 || k_lo > k_hi) return kAmplitudeLow;
+  if (dist_lhs > dist_rhs) return kToneLocked;
+  if (zero_in_span) return kMissingCode;
+  if (low_in_span) return kLowBinCount;
+  return kOk;
+}
+
+long long model_distance() { return static_cast<long long>(g.distance); }
+int model_span_low() { return g.span_low; }
+int model_span_high() { return g.span_high; }
+
+// matching, entries, carried-over entries and the clamp; returns the build result
+int model_build(int record_log2, int lim_inl, int lim_clamp, int curve_valid) {
+  const int k_lo = g.span_low;
+  const int k_hi = g.span_high;
+  const int s = std::max(0, record_log2 - 30);
+  std::vector<uint64_t> ct(kCodes + 1, 0), cr(kCodes + 1, 0);  // index k+1 holds C(k)
+  for (int k = 0; k < kCodes; k++) {
+    ct[k + 1] = ct[k] + g.target[k];
+    cr[k + 1] = cr[k] + g.reference[k];
+  }
+  std::vector<int64_t> n(kCodes, 0);
+  for (int k = k_lo; k <= k_hi; k++) {
+    const uint64_t d = 2 * ct[k] + g.target[k];
+    int j = 0;
+    while (j < kCodes - 1 && !(2 * cr[j + 1] > d)) j++;
+    const uint64_t num = d - 2 * cr[j];
+    const uint64_t den = 2 * g.reference[j];
+    const uint64_t a = num >> s;
+    const uint64_t b = den >> s;
+    uint64_t f;
+    if (b == 0) {
+      f = (1u << 20) - 1;  // a zero divisor saturates, as the restoring divider does
+    } else {
+      const unsigned __int128 q = (static_cast<unsigned __int128>(a) << 20) / b;
+      f = q > ((1u << 20) - 1) ? ((1u << 20) - 1) : static_cast<uint64_t>(q);
+    }
+    g.match_bin[k] = j;
+    g.match_fraction[k] = static_cast<uint32_t>(f);
+    const int64_t t = level(j, curve_valid);
+    const int64_t w = clamp64(upper_level(j, curve_valid) - t, 0, (1 << 17) - 1);
+    const int64_t v = t + floor_div(static_cast<int64_t>(f) * w, 1 << 20);
+    const int64_t e = floor_div(v + 1, 2);
+    n[k] = clamp64(e, 0, 65535);
+  }
+  std::vector<int64_t> a(kCodes);
+  for (int k = 0; k < kCodes; k++) {
+    const int64_t o = g.old_entry[k];
+    if (k < k_lo) {
+      a[k] = clamp64(o + n[k_lo] - static_cast<int64_t>(g.old_entry[k_lo]), 0, 65535);
+    } else if (k <= k_hi) {
+      a[k] = n[k];
+    } else {
+      a[k] = clamp64(o + n[k_hi] - static_cast<int64_t>(g.old_entry[k_hi]), 0, 65535);
+    }
+  }
+  bool non_monotonic = false, inl = false;
+  std::vector<int64_t> b(kCodes);
+  for (int k = 0; k < kCodes; k++) {
+    if (k == 0 || a[k] >= b[k - 1]) {
+      b[k] = a[k];
+    } else if (b[k - 1] - a[k] <= lim_clamp) {
+      b[k] = b[k - 1];
+    } else {
+      non_monotonic = true;
+      b[k] = a[k];  // the entry is written unclamped, the table is refused anyway
+    }
+    if (k >= k_lo && k <= k_hi && std::llabs(b[k] - 16LL * k) > lim_inl) inl = true;
+  }
+  for (int m = 0; m < kWords; m++) {
+    g.word[m] = static_cast<uint32_t>(b[2 * m]) | (static_cast<uint32_t>(b[2 * m + 1]) << 16);
+  }
+  g.build_result = non_monotonic ? kNonMonotonic : (inl ? kInlLimit : kOk);
+  return g.build_result;
+}
+
+int model_word(int m) { return static_cast<int>(g.word[m]); }
+int model_match_bin(int k) { return static_cast<int>(g.match_bin[k]); }
+int model_match_fraction(int k) { return static_cast<int>(g.match_fraction[k]); }
+
+// plant: sub-ADC levels with bows, steps and offsets, under a broadband input
+// kind 0 random bows and steps over the full range, 1 partial range, 2 one lane offset by 2 LSB
+void plant_histograms(int kind, int seed, int record_log2, double low, double high) {
+  std::mt19937_64 rng(static_cast<uint64_t>(seed) * 7919 + 17);
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  constexpr int kLanes = 16;
+  std::vector<std::vector<double>> levels(kLanes, std::vector<double>(kCodes - 1));
+  const int target_lane = static_cast<int>(rng() % kLanes);
+  for (int lane = 0; lane < kLanes; lane++) {
+    double bow = 0, step = 0, offset = 0;
+    int step_code = 1 + static_cast<int>(rng() % (kCodes - 2));
+    if (kind != 2) {
+      bow = (unit(rng) * 2 - 1) * 3.0;
+      step = unit(rng) * 3.0;
+      offset = (unit(rng) * 2 - 1) * 0.5;
+    } else if (lane == target_lane) {
+      offset = 2.0;
+    }
+    for (int k = 1; k < kCodes; k++) {
+      const double x = static_cast<double>(k) / kCodes;
+      double inl = bow * 4 * x * (1 - x) + offset;
+      if (k >= step_code) inl += step;
+      levels[lane][k - 1] = k - 0.5 + inl;
+    }
+  }
+  const uint64_t samples = 1ULL << record_log2;
+  std::fill(g.target.begin(), g.target.end(), 0);
+  std::fill(g.reference.begin(), g.reference.end(), 0);
+  g.overrange = 0;
+  auto quantize = [&](int lane, double x) {
+    const auto &l = levels[lane];
+    return static_cast<int>(std::upper_bound(l.begin(), l.end(), x) - l.begin());
+  };
+  auto draw = [&]() {
+    // broadband: a sum of three uniform draws, flattened towards full scale
+    const double u = (unit(rng) + unit(rng) + unit(rng)) / 3.0;
+    const double mix = unit(rng) < 0.5 ? u : unit(rng);
+    return low + (high - low) * mix;
+  };
+  for (uint64_t i = 0; i < samples; i++) {
+    const double x = draw();
+    g.target[quantize(target_lane, x)]++;
+    if (x < -0.5 || x > kCodes - 0.5) g.overrange++;
+    const double y = draw();
+    g.reference[quantize(static_cast<int>(rng() % kLanes), y)]++;
+  }
+}
+
+// current tables: 0 identity, 1 smooth and monotonic, 2 one step down of 'drop' at code 'at'
+void plant_old_table(int kind, int seed, int drop, int at) {
+  std::mt19937_64 rng(static_cast<uint64_t>(seed) * 104729 + 3);
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  const double bow = (unit(rng) * 2 - 1) * 2.0;
+  for (int k = 0; k < kCodes; k++) {
+    int64_t e = 16LL * k;
+    if (kind >= 1) {
+      const double x = static_cast<double>(k) / kCodes;
+      e += static_cast<int64_t>(std::lround(16 * bow * 4 * x * (1 - x)));
+    }
+    if (kind == 2 && k >= at) e -= drop;
+    g.old_entry[k] = static_cast<uint32_t>(clamp64(e, 0, 65535));
+  }
+}
+
+// a monotonic curve near identity, for the memory path of the common curve
+void plant_curve(int seed) {
+  std::mt19937_64 rng(static_cast<uint64_t>(seed) * 31337 + 5);
+  int64_t t = -16;
+  for (int j = 0; j < kCodes; j++) {
+    g.curve[j] = static_cast<int32_t>(t);
+    t += 24 + static_cast<int64_t>(rng() % 16);
+  }
+}
+
+}  // extern "C"

@@ -1,0 +1,159 @@
+module ost_solve_checker #(
+    parameter int unsigned CODE_W = ost_pkg::CODE_W,
+    parameter int unsigned READ_DEPTH = 8,
+    parameter int unsigned STREAM_DEPTH = 4,
+    parameter int unsigned OUT_DEPTH = 32
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic abort,
+
+    input logic stats_start,
+    input logic match_start,
+    input logic stats_done,
+    input logic match_done,
+    input logic busy,
+    input logic [CODE_W-1:0] span_low,
+    input logic [CODE_W-1:0] span_high,
+
+    input logic target_valid,
+    input logic target_ready,
+    input logic [CODE_W-2:0] target_addr,
+    input logic reference_valid,
+    input logic reference_ready,
+    input logic [CODE_W-2:0] reference_addr,
+    input logic target_push,
+    input logic [$clog2(READ_DEPTH+1)-1:0] target_stored,
+    input logic target_pop,
+    input logic reference_push,
+    input logic [$clog2(READ_DEPTH+1)-1:0] reference_stored,
+    input logic reference_pop,
+
+    input logic centre_push,
+    input logic [$clog2(STREAM_DEPTH+1)-1:0] centre_count,
+    input logic centre_pop,
+    input logic bin_push,
+    input logic [$clog2(STREAM_DEPTH+1)-1:0] bin_count,
+    input logic bin_pop,
+
+    input logic [$clog2(OUT_DEPTH+1)-1:0] out_credit,
+    input logic [$clog2(OUT_DEPTH+1)-1:0] out_count,
+    input logic quotient_valid,
+
+    input logic match_valid,
+    input logic match_ready,
+    input logic [CODE_W-1:0] match_code,
+    input logic [CODE_W-1:0] match_bin,
+    input logic [ost_pkg::FRACTION_W-1:0] match_fraction,
+    input logic match_last
+);
+
+  // histogram requests hold until taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+      target_valid && !target_ready && !abort |=> target_valid && $stable(
+      target_addr
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reference_valid && !reference_ready && !abort |=> reference_valid && $stable(
+      reference_addr
+  ));
+
+  // word queues never overflow, by the read credit
+  assert property (@(posedge clk) disable iff (!rst_n)
+      target_push |-> 32'(target_stored) < READ_DEPTH || target_pop);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reference_push |-> 32'(reference_stored) < READ_DEPTH || reference_pop);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      centre_push |-> 32'(centre_count) < STREAM_DEPTH || centre_pop);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bin_push |-> 32'(bin_count) < STREAM_DEPTH || bin_pop);
+
+  // divider credit covers the output queue
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(out_credit) <= OUT_DEPTH && out_count <= out_credit);
+  assert property (@(posedge clk) disable iff (!rst_n) quotient_valid |-> 32'(out_count) < OUT_DEPTH);
+
+  // match stream
+  assert property (@(posedge clk) disable iff (!rst_n)
+      match_valid && !match_ready && !abort |=> match_valid
+      && $stable(
+      {match_code, match_bin, match_fraction, match_last}
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      match_valid |-> match_last == (match_code == span_high));
+
+  logic [CODE_W-1:0] next_code;
+  logic matching;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      matching  <= 1'b0;
+      next_code <= '0;
+    end else if (match_start && !busy) begin
+      matching  <= 1'b1;
+      next_code <= span_low;
+    end else if (match_valid && match_ready) begin
+      next_code <= match_code + CODE_W'(1);
+      if (match_last) begin
+        matching <= 1'b0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      match_valid && matching |-> match_code == next_code);
+  assert property (@(posedge clk) disable iff (!rst_n || abort) match_valid |-> matching);
+
+  // done pulses and busy
+  assert property (@(posedge clk) disable iff (!rst_n) stats_done |=> !stats_done);
+  assert property (@(posedge clk) disable iff (!rst_n) match_done |=> !match_done);
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      stats_start && !busy |=> busy until stats_done);
+  assert property (@(posedge clk) disable iff (!rst_n) abort |=> !busy);
+
+endmodule
+
+bind ost_solve ost_solve_checker #(
+    .CODE_W      (CODE_W),
+    .READ_DEPTH  (READ_DEPTH),
+    .STREAM_DEPTH(STREAM_DEPTH),
+    .OUT_DEPTH   (OUT_DEPTH)
+) u_solve_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .abort           (ctrl.cal_reset),
+    .stats_start     (ctrl.stats_start),
+    .match_start     (ctrl.match_start),
+    .stats_done      (ctrl.stats_done),
+    .match_done      (ctrl.match_done),
+    .busy            (ctrl.busy),
+    .span_low        (ctrl.span_low),
+    .span_high       (ctrl.span_high),
+    .target_valid    (read.target_valid),
+    .target_ready    (read.target_ready),
+    .target_addr     (read.target_addr),
+    .reference_valid (read.reference_valid),
+    .reference_ready (read.reference_ready),
+    .reference_addr  (read.reference_addr),
+    .target_push     (u_target_reader.response_taken),
+    .target_stored   (u_target_reader.stored),
+    .target_pop      (u_target_reader.word_pop),
+    .reference_push  (u_reference_reader.response_taken),
+    .reference_stored(u_reference_reader.stored),
+    .reference_pop   (u_reference_reader.word_pop),
+    .centre_push     (u_match.target_push),
+    .centre_count    (u_match.target_count),
+    .centre_pop      (u_match.target_head_pop),
+    .bin_push        (u_match.reference_bin_valid),
+    .bin_count       (u_match.reference_count),
+    .bin_pop         (u_match.reference_head_pop),
+    .out_credit      (u_match.out_credit),
+    .out_count       (u_match.out_count),
+    .quotient_valid  (u_match.quotient_valid),
+    .match_valid     (match.valid),
+    .match_ready     (match.ready),
+    .match_code      (match.code),
+    .match_bin       (match.reference_bin),
+    .match_fraction  (match.fraction),
+    .match_last      (match.last)
+);

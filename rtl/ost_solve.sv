@@ -1,0 +1,535 @@
+module ost_solve
+  import ost_pkg::COUNT_W, ost_pkg::LIMIT_W, ost_pkg::LOG2_W;
+  import ost_pkg::result_e, ost_pkg::RESULT_OK, ost_pkg::RESULT_CLIPPING;
+  import ost_pkg::RESULT_AMPLITUDE_LOW, ost_pkg::RESULT_TONE_LOCKED;
+  import ost_pkg::RESULT_MISSING_CODE, ost_pkg::RESULT_LOW_BIN_COUNT;
+#(
+    parameter int unsigned CODE_W = ost_pkg::CODE_W,
+    parameter int unsigned BIN_W  = ost_pkg::BIN_W
+) (
+    input logic clk,
+    input logic rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    // only the statistics limits are read here
+    input ost_pkg::cfg_t cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    ost_solve_ctrl_if.solver ctrl,
+    ost_hist_read_if.solver read,
+    ost_match_if.solver match
+);
+
+  localparam int unsigned ADDR_W = CODE_W - 1;
+  localparam int unsigned WORD_W = 2 * BIN_W;
+  localparam int unsigned SPAN_W = CODE_W + 1;
+  localparam int unsigned PRODUCT_W = COUNT_W + LIMIT_W;
+  localparam int unsigned SHIFT_W = 2;
+  localparam int unsigned STATS_DEPTH = 5;
+  localparam int unsigned READ_DEPTH = 8;
+  localparam int unsigned MIN_SPAN_W = $bits(cfg.limit_min_span);
+  localparam int unsigned WIDTH_W = SPAN_W > MIN_SPAN_W ? SPAN_W : MIN_SPAN_W;
+  localparam int unsigned STREAM_DEPTH = 4;
+  localparam int unsigned OUT_DEPTH = 32;
+
+  localparam int unsigned SUM_W = COUNT_W + 1;
+  localparam int unsigned LOW_HALF_W = SUM_W / 2;
+
+  // add with a carry select on the upper half, to fit the cycle
+  function automatic logic [SUM_W-1:0] sum_add(input logic [SUM_W-1:0] augend,
+                                               input logic [SUM_W-1:0] addend);
+    logic [LOW_HALF_W:0] low;
+    logic [SUM_W-LOW_HALF_W-1:0] high;
+    logic [SUM_W-LOW_HALF_W-1:0] high_carry;
+    low = {1'b0, augend[LOW_HALF_W-1:0]} + {1'b0, addend[LOW_HALF_W-1:0]};
+    high = augend[SUM_W-1:LOW_HALF_W] + addend[SUM_W-1:LOW_HALF_W];
+    high_carry = augend[SUM_W-1:LOW_HALF_W] + addend[SUM_W-1:LOW_HALF_W] + 1'b1;
+    return {low[LOW_HALF_W] ? high_carry : high, low[LOW_HALF_W-1:0]};
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] count_add(input logic [COUNT_W-1:0] augend,
+                                                   input logic [COUNT_W-1:0] addend);
+    return COUNT_W'(sum_add(SUM_W'(augend), SUM_W'(addend)));
+  endfunction
+
+  typedef enum logic [2:0] {
+    SOLVE_IDLE   = 3'd0,
+    SOLVE_STATS  = 3'd1,
+    SOLVE_FINISH = 3'd2,
+    SOLVE_MATCH  = 3'd3,
+    SOLVE_DRAIN  = 3'd4
+  } solve_state_e;
+
+  solve_state_e state;
+
+  logic abort;
+  // verilator lint_off UNUSEDSIGNAL
+  // absolute mode is not built yet, and the registers refuse it
+  logic absolute_mode;
+  // verilator lint_on UNUSEDSIGNAL
+  logic stats_begin;
+  logic match_begin;
+
+  // calibration inputs, held for the pass
+  logic [COUNT_W-1:0] accepted;
+  logic [COUNT_W-1:0] overrange;
+  logic [SHIFT_W-1:0] shift;
+  logic [BIN_W-1:0] min_bin;
+  logic [MIN_SPAN_W-1:0] min_span;
+
+  // histogram readers
+  logic target_start;
+  logic reference_start;
+  logic target_stop;
+  logic reference_stop;
+  logic match_target_stop;
+  logic match_reference_stop;
+  logic [WORD_W-1:0] target_word;
+  logic [WORD_W-1:0] reference_word;
+  logic target_word_valid;
+  logic reference_word_valid;
+  logic target_word_pop;
+  logic reference_word_pop;
+  logic target_busy;
+  logic reference_busy;
+  logic match_target_pop;
+  logic match_reference_pop;
+  logic match_done;
+
+  assign abort = ctrl.cal_reset;
+  assign absolute_mode = ctrl.mode == ost_pkg::MODE_ABSOLUTE;
+  assign stats_begin = state == SOLVE_IDLE && ctrl.stats_start;
+  assign match_begin = state == SOLVE_IDLE && !ctrl.stats_start && ctrl.match_start;
+  assign target_start = stats_begin || match_begin;
+  assign reference_start = stats_begin || match_begin;
+  assign target_stop = state == SOLVE_DRAIN || (state == SOLVE_MATCH && match_target_stop);
+  assign reference_stop = state == SOLVE_DRAIN || (state == SOLVE_MATCH && match_reference_stop);
+
+  ost_solve_reader #(
+      .ADDR_W(ADDR_W),
+      .DATA_W(WORD_W),
+      .DEPTH (READ_DEPTH)
+  ) u_target_reader (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .abort         (abort),
+      .start         (target_start),
+      .stop          (target_stop),
+      .request_valid (read.target_valid),
+      .request_ready (read.target_ready),
+      .request_addr  (read.target_addr),
+      .response_valid(read.target_data_valid),
+      .response_data (read.target_data),
+      .word          (target_word),
+      .word_valid    (target_word_valid),
+      .word_pop      (target_word_pop),
+      .busy          (target_busy)
+  );
+
+  ost_solve_reader #(
+      .ADDR_W(ADDR_W),
+      .DATA_W(WORD_W),
+      .DEPTH (READ_DEPTH)
+  ) u_reference_reader (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .abort         (abort),
+      .start         (reference_start),
+      .stop          (reference_stop),
+      .request_valid (read.reference_valid),
+      .request_ready (read.reference_ready),
+      .request_addr  (read.reference_addr),
+      .response_valid(read.reference_data_valid),
+      .response_data (read.reference_data),
+      .word          (reference_word),
+      .word_valid    (reference_word_valid),
+      .word_pop      (reference_word_pop),
+      .busy          (reference_busy)
+  );
+
+  // pass control
+  logic stats_pop;
+  logic stats_last_pop;
+  logic [ADDR_W-1:0] stats_word;
+  logic [STATS_DEPTH-1:0] stats_valid;
+  logic [STATS_DEPTH-1:0] stats_last;
+
+  logic stats_word_pending;
+  logic match_target_valid;
+  logic match_reference_valid;
+
+  assign stats_pop = state == SOLVE_STATS && target_word_valid && reference_word_valid
+      && stats_word_pending;
+  assign stats_last_pop = stats_pop && stats_word == '1;
+  assign target_word_pop = stats_pop || match_target_pop;
+  assign reference_word_pop = stats_pop || match_reference_pop;
+  assign match_target_valid = target_word_valid && state == SOLVE_MATCH;
+  assign match_reference_valid = reference_word_valid && state == SOLVE_MATCH;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      state <= SOLVE_IDLE;
+      stats_word <= '0;
+      stats_word_pending <= 1'b0;
+    end else begin
+      case (state)
+        SOLVE_IDLE: begin
+          if (stats_begin) begin
+            state <= SOLVE_STATS;
+            stats_word <= '0;
+            stats_word_pending <= 1'b1;
+          end else if (match_begin) begin
+            state <= SOLVE_MATCH;
+          end
+        end
+        SOLVE_STATS: begin
+          if (stats_pop) begin
+            stats_word <= stats_word + ADDR_W'(1);
+          end
+          if (stats_last_pop) begin
+            stats_word_pending <= 1'b0;
+          end
+          if (stats_valid[STATS_DEPTH-1] && stats_last[STATS_DEPTH-1]) begin
+            state <= SOLVE_FINISH;
+          end
+        end
+        SOLVE_FINISH: begin
+          state <= SOLVE_IDLE;
+        end
+        SOLVE_MATCH: begin
+          if (match_done) begin
+            state <= SOLVE_DRAIN;
+          end
+        end
+        SOLVE_DRAIN: begin
+          if (!target_busy && !reference_busy) begin
+            state <= SOLVE_IDLE;
+          end
+        end
+        default: begin
+          state <= SOLVE_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      accepted <= '0;
+      overrange <= '0;
+      shift <= '0;
+      min_bin <= '0;
+      min_span <= '0;
+    end else if (stats_begin || match_begin) begin
+      accepted  <= ctrl.accepted;
+      overrange <= ctrl.overrange;
+      min_bin   <= cfg.limit_min_bin;
+      min_span  <= cfg.limit_min_span;
+      if (ctrl.record_log2 > LOG2_W'(30 + 3)) begin
+        shift <= '1;
+      end else if (ctrl.record_log2 > LOG2_W'(30)) begin
+        shift <= SHIFT_W'(ctrl.record_log2 - LOG2_W'(30));
+      end else begin
+        shift <= '0;
+      end
+    end
+  end
+
+  // limit products, exact, by shift and add over LIMIT_W cycles at the start of the pass
+  localparam int unsigned STEP_W = $clog2(LIMIT_W + 1);
+
+  logic [STEP_W-1:0] multiply_step;
+  logic multiply_active;
+  logic [1:0][COUNT_W:0] product_high;
+  logic [1:0][LIMIT_W-1:0] product_low;
+  logic [1:0][COUNT_W:0] product_sum;
+  logic [1:0][PRODUCT_W-1:0] limit_product;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      multiply_active <= 1'b0;
+      multiply_step   <= '0;
+    end else if (stats_begin) begin
+      multiply_active <= 1'b1;
+      multiply_step   <= '0;
+    end else if (multiply_active) begin
+      multiply_step <= multiply_step + STEP_W'(1);
+      if (multiply_step == STEP_W'(LIMIT_W - 1)) begin
+        multiply_active <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar limit = 0; limit < 2; limit++) begin : g_product
+    assign product_sum[limit] = sum_add(
+        product_high[limit], product_low[limit][0] ? SUM_W'(accepted) : '0
+    );
+    assign limit_product[limit] = {product_high[limit][COUNT_W-1:0], product_low[limit]};
+
+    always_ff @(posedge clk) begin
+      if (stats_begin) begin
+        product_high[limit] <= '0;
+        product_low[limit]  <= limit == 0 ? cfg.limit_clip : cfg.limit_dist;
+      end else if (multiply_active) begin
+        {product_high[limit], product_low[limit]} <= {product_sum[limit], product_low[limit]} >> 1;
+      end
+    end
+  end
+
+  // statistics stage 1: both words, pair sums and bin flags
+  logic [1:0][BIN_W-1:0] s1_target;
+  logic [1:0][BIN_W-1:0] s1_reference;
+  logic [ADDR_W-1:0] s1_word;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      stats_valid <= '0;
+      stats_last  <= '0;
+    end else begin
+      stats_valid <= {stats_valid[STATS_DEPTH-2:0], stats_pop};
+      stats_last  <= {stats_last[STATS_DEPTH-2:0], stats_last_pop};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stats_pop) begin
+      s1_target <= target_word;
+      s1_reference <= reference_word;
+      s1_word <= stats_word;
+    end
+  end
+
+  // statistics stage 2: word sums and flags
+  logic [BIN_W-1:0] s2_target_even;
+  logic [BIN_W-1:0] s2_reference_even;
+  logic [COUNT_W-1:0] s2_target_pair;
+  logic [COUNT_W-1:0] s2_reference_pair;
+  logic [1:0] s2_target_nonzero;
+  logic [1:0] s2_reference_nonzero;
+  logic [1:0] s2_target_low;
+  logic [ADDR_W-1:0] s2_word;
+
+  always_ff @(posedge clk) begin
+    s2_target_even <= s1_target[0];
+    s2_reference_even <= s1_reference[0];
+    s2_target_pair <= count_add(COUNT_W'(s1_target[0]), COUNT_W'(s1_target[1]));
+    s2_reference_pair <= count_add(COUNT_W'(s1_reference[0]), COUNT_W'(s1_reference[1]));
+    s2_word <= s1_word;
+    for (int unsigned half = 0; half < 2; half++) begin
+      s2_target_nonzero[half] <= s1_target[half] != '0;
+      s2_reference_nonzero[half] <= s1_reference[half] != '0;
+      s2_target_low[half] <= s1_target[half] < min_bin;
+    end
+  end
+
+  // statistics stage 3: cumulative counts
+  logic [COUNT_W-1:0] target_sum;
+  logic [COUNT_W-1:0] reference_sum;
+  logic [1:0][COUNT_W-1:0] s3_target_cumulative;
+  logic [1:0][COUNT_W-1:0] s3_reference_cumulative;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || stats_begin) begin
+      target_sum <= '0;
+      reference_sum <= '0;
+    end else if (stats_valid[1]) begin
+      target_sum <= count_add(target_sum, s2_target_pair);
+      reference_sum <= count_add(reference_sum, s2_reference_pair);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s3_target_cumulative[0] <= count_add(target_sum, COUNT_W'(s2_target_even));
+    s3_target_cumulative[1] <= count_add(target_sum, s2_target_pair);
+    s3_reference_cumulative[0] <= count_add(reference_sum, COUNT_W'(s2_reference_even));
+    s3_reference_cumulative[1] <= count_add(reference_sum, s2_reference_pair);
+  end
+
+  // occupied range and holes inside the span
+  logic target_found;
+  logic reference_found;
+  logic [CODE_W-1:0] target_first;
+  logic [CODE_W-1:0] target_last;
+  logic [CODE_W-1:0] reference_first;
+  logic [CODE_W-1:0] reference_last;
+  logic zero_pending;
+  logic low_pending;
+  logic zero_in_span;
+  logic low_in_span;
+  logic [CODE_W-1:0] even_code;
+  logic [CODE_W-1:0] odd_code;
+  logic zero_pending_even;
+  logic low_pending_even;
+  logic zero_pending_odd;
+  logic low_pending_odd;
+  logic found_before_odd;
+
+  assign even_code = {s2_word, 1'b0};
+  assign odd_code  = {s2_word, 1'b1};
+
+  // a hole counts once a later bin is occupied, which puts it below last_t
+  always_comb begin
+    found_before_odd  = target_found || s2_target_nonzero[0];
+    zero_pending_even = zero_pending;
+    low_pending_even  = low_pending;
+    if (target_found) begin
+      zero_pending_even = zero_pending || !s2_target_nonzero[0];
+      low_pending_even  = low_pending || s2_target_low[0];
+    end
+    zero_pending_odd = zero_pending_even;
+    low_pending_odd  = low_pending_even;
+    if (found_before_odd) begin
+      zero_pending_odd = zero_pending_even || !s2_target_nonzero[1];
+      low_pending_odd  = low_pending_even || s2_target_low[1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || stats_begin) begin
+      target_found <= 1'b0;
+      reference_found <= 1'b0;
+      target_first <= '0;
+      target_last <= '0;
+      reference_first <= '0;
+      reference_last <= '0;
+      zero_pending <= 1'b0;
+      low_pending <= 1'b0;
+      zero_in_span <= 1'b0;
+      low_in_span <= 1'b0;
+    end else if (stats_valid[1]) begin
+      target_found <= found_before_odd || s2_target_nonzero[1];
+      reference_found <= reference_found || (|s2_reference_nonzero);
+      if (!target_found) begin
+        target_first <= s2_target_nonzero[0] ? even_code : odd_code;
+      end
+      if (!reference_found) begin
+        reference_first <= s2_reference_nonzero[0] ? even_code : odd_code;
+      end
+      if (s2_target_nonzero[1]) begin
+        target_last <= odd_code;
+      end else if (s2_target_nonzero[0]) begin
+        target_last <= even_code;
+      end
+      if (s2_reference_nonzero[1]) begin
+        reference_last <= odd_code;
+      end else if (s2_reference_nonzero[0]) begin
+        reference_last <= even_code;
+      end
+      zero_pending <= zero_pending_odd;
+      low_pending  <= low_pending_odd;
+      if ((s2_target_nonzero[0] && zero_pending) || (s2_target_nonzero[1] && zero_pending_even)) begin
+        zero_in_span <= 1'b1;
+      end
+      if ((s2_target_nonzero[0] && low_pending) || (s2_target_nonzero[1] && low_pending_even)) begin
+        low_in_span <= 1'b1;
+      end
+    end
+  end
+
+  // statistics stage 4 and 5: lane-distribution distance
+  logic [1:0][COUNT_W-1:0] s4_difference;
+  logic [COUNT_W-1:0] s5_difference;
+  logic [COUNT_W-1:0] distance;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned half = 0; half < 2; half++) begin
+      if (s3_target_cumulative[half] >= s3_reference_cumulative[half]) begin
+        s4_difference[half] <= s3_target_cumulative[half] - s3_reference_cumulative[half];
+      end else begin
+        s4_difference[half] <= s3_reference_cumulative[half] - s3_target_cumulative[half];
+      end
+    end
+    s5_difference <= s4_difference[0] > s4_difference[1] ? s4_difference[0] : s4_difference[1];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || stats_begin) begin
+      distance <= '0;
+    end else if (stats_valid[STATS_DEPTH-1] && s5_difference > distance) begin
+      distance <= s5_difference;
+    end
+  end
+
+  // checks in their order of precedence
+  logic [SPAN_W-1:0] reference_width;
+  logic [CODE_W-1:0] span_low;
+  logic [CODE_W-1:0] span_high;
+  logic clipping;
+  logic amplitude_low;
+  logic tone_locked;
+  result_e result;
+
+  assign reference_width = reference_found
+      ? SPAN_W'(reference_last) - SPAN_W'(reference_first) + SPAN_W'(1) : '0;
+  assign span_low = target_first + CODE_W'(1);
+  assign span_high = target_last - CODE_W'(1);
+  assign clipping = overrange > limit_product[0][PRODUCT_W-1:LIMIT_W];
+  assign amplitude_low = WIDTH_W'(reference_width) < WIDTH_W'(min_span) || !target_found
+      || SPAN_W'(target_last) < SPAN_W'(target_first) + SPAN_W'(2);
+  assign tone_locked = distance > limit_product[1][PRODUCT_W-1:LIMIT_W];
+
+  always_comb begin
+    if (clipping) begin
+      result = RESULT_CLIPPING;
+    end else if (amplitude_low) begin
+      result = RESULT_AMPLITUDE_LOW;
+    end else if (tone_locked) begin
+      result = RESULT_TONE_LOCKED;
+    end else if (zero_in_span) begin
+      result = RESULT_MISSING_CODE;
+    end else if (low_in_span) begin
+      result = RESULT_LOW_BIN_COUNT;
+    end else begin
+      result = RESULT_OK;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      ctrl.stats_done <= 1'b0;
+      ctrl.stats_result <= RESULT_OK;
+      ctrl.span_low <= '0;
+      ctrl.span_high <= '0;
+    end else begin
+      ctrl.stats_done <= state == SOLVE_FINISH;
+      if (state == SOLVE_FINISH) begin
+        ctrl.stats_result <= result;
+        ctrl.span_low <= target_found ? span_low : '0;
+        ctrl.span_high <= target_found ? span_high : '0;
+      end
+    end
+  end
+
+  // matching and division
+  ost_solve_match #(
+      .CODE_W      (CODE_W),
+      .BIN_W       (BIN_W),
+      .STREAM_DEPTH(STREAM_DEPTH),
+      .OUT_DEPTH   (OUT_DEPTH)
+  ) u_match (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .abort          (abort),
+      .start          (match_begin),
+      .span_low       (ctrl.span_low),
+      .span_high      (ctrl.span_high),
+      .shift          (shift),
+      .target_word    (target_word),
+      .target_valid   (match_target_valid),
+      .target_pop     (match_target_pop),
+      .target_stop    (match_target_stop),
+      .reference_word (reference_word),
+      .reference_valid(match_reference_valid),
+      .reference_pop  (match_reference_pop),
+      .reference_stop (match_reference_stop),
+      .match_valid    (match.valid),
+      .match_ready    (match.ready),
+      .match_code     (match.code),
+      .match_bin      (match.reference_bin),
+      .match_fraction (match.fraction),
+      .match_last     (match.last),
+      .done           (match_done)
+  );
+
+  assign ctrl.match_done = match_done;
+  assign ctrl.busy = state != SOLVE_IDLE;
+
+endmodule

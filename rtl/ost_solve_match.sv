@@ -1,0 +1,371 @@
+module ost_solve_match
+  import ost_pkg::COUNT_W, ost_pkg::FRACTION_W;
+#(
+    parameter int unsigned CODE_W = ost_pkg::CODE_W,
+    parameter int unsigned BIN_W = ost_pkg::BIN_W,
+    parameter int unsigned STREAM_DEPTH = 4,
+    parameter int unsigned OUT_DEPTH = 32
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic abort,
+    input logic start,
+    input logic [CODE_W-1:0] span_low,
+    input logic [CODE_W-1:0] span_high,
+    input logic [1:0] shift,
+
+    // histogram words
+    input logic [1:0][BIN_W-1:0] target_word,
+    input logic target_valid,
+    output logic target_pop,
+    output logic target_stop,
+    input logic [1:0][BIN_W-1:0] reference_word,
+    input logic reference_valid,
+    output logic reference_pop,
+    output logic reference_stop,
+
+    // matches in code order
+    output logic match_valid,
+    input logic match_ready,
+    output logic [CODE_W-1:0] match_code,
+    output logic [CODE_W-1:0] match_bin,
+    output logic [FRACTION_W-1:0] match_fraction,
+    output logic match_last,
+    output logic done
+);
+
+  localparam int unsigned CENTRE_W = COUNT_W + 1;
+  localparam int unsigned DIVISOR_W = 32;
+  localparam int unsigned STREAM_COUNT_W = $clog2(STREAM_DEPTH + 1);
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned TAG_W = 2 * CODE_W + 1;
+  localparam int unsigned TARGET_W = CODE_W + CENTRE_W;
+  localparam int unsigned REFERENCE_W = CODE_W + 2 * COUNT_W + BIN_W;
+  localparam int unsigned OUT_W = TAG_W + FRACTION_W;
+
+  localparam int unsigned LOW_HALF_W = CENTRE_W / 2;
+
+  // add with a carry select on the upper half, to fit the cycle
+  function automatic logic [CENTRE_W-1:0] centre_add(
+      input logic [CENTRE_W-1:0] augend, input logic [CENTRE_W-1:0] addend, input logic carry);
+    logic [LOW_HALF_W:0] low;
+    logic [CENTRE_W-LOW_HALF_W-1:0] high;
+    logic [CENTRE_W-LOW_HALF_W-1:0] high_carry;
+    low = {1'b0, augend[LOW_HALF_W-1:0]} + {1'b0, addend[LOW_HALF_W-1:0]} + (LOW_HALF_W + 1)'(carry);
+    high = augend[CENTRE_W-1:LOW_HALF_W] + addend[CENTRE_W-1:LOW_HALF_W];
+    high_carry = augend[CENTRE_W-1:LOW_HALF_W] + addend[CENTRE_W-1:LOW_HALF_W] + 1'b1;
+    return {low[LOW_HALF_W] ? high_carry : high, low[LOW_HALF_W-1:0]};
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] count_add(input logic [COUNT_W-1:0] augend,
+                                                   input logic [COUNT_W-1:0] addend);
+    return COUNT_W'(centre_add(CENTRE_W'(augend), CENTRE_W'(addend), 1'b0));
+  endfunction
+
+  // target stream: D(k) over the span
+  logic target_active;
+  logic [CODE_W-1:0] target_code;
+  logic target_issue;
+  logic target_credit;
+  logic [STREAM_COUNT_W-1:0] target_count;
+  logic target_empty;
+  logic target_push;
+  logic [TARGET_W-1:0] target_head;
+  logic target_head_pop;
+
+  logic target_bin_valid;
+  logic target_bin_in_span;
+  logic [CODE_W-1:0] target_bin_code;
+  logic [BIN_W-1:0] target_bin;
+  logic [COUNT_W-1:0] target_sum;
+  logic [CENTRE_W-1:0] target_centre;
+
+  assign target_credit = (STREAM_COUNT_W + 1)'(target_count) + (STREAM_COUNT_W + 1)'(target_bin_valid)
+      < (STREAM_COUNT_W + 1)'(STREAM_DEPTH);
+  assign target_issue = target_active && target_valid && target_credit;
+  assign target_pop = target_issue && target_code[0];
+  assign target_stop = !target_active;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      target_active <= 1'b0;
+      target_code <= '0;
+      target_bin_valid <= 1'b0;
+    end else if (start) begin
+      target_active <= 1'b1;
+      target_code <= '0;
+      target_bin_valid <= 1'b0;
+    end else begin
+      target_bin_valid <= target_issue;
+      if (target_issue) begin
+        target_code <= target_code + CODE_W'(1);
+        if (target_code == span_high) begin
+          target_active <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (target_issue) begin
+      target_bin <= target_word[target_code[0]];
+      target_bin_code <= target_code;
+      target_bin_in_span <= target_code >= span_low;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      target_sum <= '0;
+    end else if (target_bin_valid) begin
+      target_sum <= count_add(target_sum, COUNT_W'(target_bin));
+    end
+  end
+
+  assign target_centre = centre_add({target_sum, 1'b0}, CENTRE_W'(target_bin), 1'b0);
+  assign target_push   = target_bin_valid && target_bin_in_span;
+
+  ost_solve_fifo #(
+      .WIDTH(TARGET_W),
+      .DEPTH(STREAM_DEPTH)
+  ) u_target_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (abort || start),
+      .push     (target_push),
+      .push_data({target_bin_code, target_centre}),
+      .pop      (target_head_pop),
+      .head     (target_head),
+      .empty    (target_empty),
+      .count    (target_count)
+  );
+
+  // reference stream: C_r(j-1), C_r(j) and h_r(j) for every bin
+  logic reference_active;
+  logic [CODE_W-1:0] reference_code;
+  logic reference_issue;
+  logic reference_credit;
+  logic [STREAM_COUNT_W-1:0] reference_count;
+  logic reference_empty;
+  logic [REFERENCE_W-1:0] reference_head;
+  logic reference_head_pop;
+
+  logic reference_bin_valid;
+  logic [CODE_W-1:0] reference_bin_code;
+  logic [BIN_W-1:0] reference_bin;
+  logic [COUNT_W-1:0] reference_sum;
+  logic [COUNT_W-1:0] reference_sum_next;
+  logic compare_done;
+
+  assign reference_credit = (STREAM_COUNT_W + 1)'(reference_count)
+      + (STREAM_COUNT_W + 1)'(reference_bin_valid) < (STREAM_COUNT_W + 1)'(STREAM_DEPTH);
+  assign reference_issue = reference_active && reference_valid && reference_credit;
+  assign reference_pop = reference_issue && reference_code[0];
+  assign reference_stop = !reference_active;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      reference_active <= 1'b0;
+      reference_code <= '0;
+      reference_bin_valid <= 1'b0;
+    end else if (start) begin
+      reference_active <= 1'b1;
+      reference_code <= '0;
+      reference_bin_valid <= 1'b0;
+    end else begin
+      reference_bin_valid <= reference_issue;
+      if (reference_issue) begin
+        reference_code <= reference_code + CODE_W'(1);
+        if (reference_code == '1) begin
+          reference_active <= 1'b0;
+        end
+      end
+      if (compare_done) begin
+        reference_active <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reference_issue) begin
+      reference_bin <= reference_word[reference_code[0]];
+      reference_bin_code <= reference_code;
+    end
+  end
+
+  assign reference_sum_next = count_add(reference_sum, COUNT_W'(reference_bin));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      reference_sum <= '0;
+    end else if (reference_bin_valid) begin
+      reference_sum <= reference_sum_next;
+    end
+  end
+
+  ost_solve_fifo #(
+      .WIDTH(REFERENCE_W),
+      .DEPTH(STREAM_DEPTH)
+  ) u_reference_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (abort || start),
+      .push     (reference_bin_valid),
+      .push_data({reference_bin_code, reference_sum, reference_sum_next, reference_bin}),
+      .pop      (reference_head_pop),
+      .head     (reference_head),
+      .empty    (reference_empty),
+      .count    (reference_count)
+  );
+
+  // comparator, the one-cycle loop of the unit
+  logic compare_active;
+  logic [CODE_W-1:0] head_code;
+  logic [CENTRE_W-1:0] head_centre;
+  logic [CODE_W-1:0] head_bin;
+  logic [COUNT_W-1:0] head_below;
+  logic [COUNT_W-1:0] head_through;
+  logic [BIN_W-1:0] head_count;
+  logic heads_valid;
+  logic centre_above;
+  logic emit;
+  logic [OUT_COUNT_W-1:0] out_credit;
+  logic out_credit_free;
+  logic out_taken;
+
+  assign {head_code, head_centre} = target_head;
+  assign {head_bin, head_below, head_through, head_count} = reference_head;
+  assign heads_valid = compare_active && !target_empty && !reference_empty;
+
+  // the last bin is never passed, so a bad histogram cannot stall the loop
+  assign centre_above = {head_through, 1'b0} <= head_centre && head_bin != '1;
+  assign out_credit_free = out_credit < OUT_COUNT_W'(OUT_DEPTH);
+  assign reference_head_pop = heads_valid && centre_above;
+  assign emit = heads_valid && !centre_above && out_credit_free;
+  assign target_head_pop = emit;
+  assign compare_done = emit && head_code == span_high;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      compare_active <= 1'b0;
+    end else if (start) begin
+      compare_active <= 1'b1;
+    end else if (compare_done) begin
+      compare_active <= 1'b0;
+    end
+  end
+
+  // divider credit: every match from the comparator to the output queue
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort || start) begin
+      out_credit <= '0;
+    end else if (emit && !out_taken) begin
+      out_credit <= out_credit + OUT_COUNT_W'(1);
+    end else if (out_taken && !emit) begin
+      out_credit <= out_credit - OUT_COUNT_W'(1);
+    end
+  end
+
+  // operands of the fraction
+  logic emit_valid;
+  logic [CODE_W-1:0] emit_code;
+  logic [CODE_W-1:0] emit_bin;
+  logic emit_last;
+  logic [CENTRE_W-1:0] emit_centre;
+  logic [COUNT_W-1:0] emit_below;
+  logic [BIN_W-1:0] emit_count;
+  logic [CENTRE_W-1:0] numerator;
+  logic [CENTRE_W-1:0] denominator;
+  logic [DIVISOR_W-1:0] dividend;
+  logic [DIVISOR_W-1:0] divisor;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      emit_valid <= 1'b0;
+    end else begin
+      emit_valid <= emit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit) begin
+      emit_code <= head_code;
+      emit_bin <= head_bin;
+      emit_last <= head_code == span_high;
+      emit_centre <= head_centre;
+      emit_below <= head_below;
+      emit_count <= head_count;
+    end
+  end
+
+  // numerator in a stage of its own, the common shift on the way into the divider
+  logic operand_valid;
+  logic [TAG_W-1:0] operand_tag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      operand_valid <= 1'b0;
+    end else begin
+      operand_valid <= emit_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    numerator   <= emit_centre - {emit_below, 1'b0};
+    denominator <= CENTRE_W'({emit_count, 1'b0});
+    operand_tag <= {emit_code, emit_bin, emit_last};
+  end
+
+  assign dividend = DIVISOR_W'(numerator >> shift);
+  assign divisor  = DIVISOR_W'(denominator >> shift);
+
+  logic quotient_valid;
+  logic [FRACTION_W-1:0] quotient;
+  logic [TAG_W-1:0] quotient_tag;
+
+  ost_divider #(
+      .DIVISOR_W (DIVISOR_W),
+      .FRACTION_W(FRACTION_W),
+      .TAG_W     (TAG_W)
+  ) u_divider (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .abort    (abort),
+      .in_valid (operand_valid),
+      .dividend (dividend),
+      .divisor  (divisor),
+      .in_tag   (operand_tag),
+      .out_valid(quotient_valid),
+      .fraction (quotient),
+      .out_tag  (quotient_tag)
+  );
+
+  // output queue, never full by the credit
+  logic out_empty;
+  logic [OUT_W-1:0] out_head;
+  // verilator lint_off UNUSEDSIGNAL
+  // occupancy is read by the bound checker only
+  logic [OUT_COUNT_W-1:0] out_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  ost_solve_fifo #(
+      .WIDTH(OUT_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (abort || start),
+      .push     (quotient_valid),
+      .push_data({quotient_tag, quotient}),
+      .pop      (out_taken),
+      .head     (out_head),
+      .empty    (out_empty),
+      .count    (out_count)
+  );
+
+  assign match_valid = !out_empty;
+  assign {match_code, match_bin, match_last, match_fraction} = out_head;
+  assign out_taken = match_valid && match_ready;
+  assign done = out_taken && match_last;
+
+endmodule
