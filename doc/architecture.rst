@@ -120,7 +120,7 @@ memory. After the spare is claimed it streams them again for matching. The targe
 for each code of the span, the reference stream 2C_r(j-1), 2C_r(j) and h_r(j) for each bin, both into
 small FIFOs. The comparator takes both heads each cycle, pops the reference while 2C_r(j) <= D(k),
 otherwise emits a match for k and pops the target. That one comparison is the loop of the unit and
-closes in one cycle. Matches go through the divider, 21 restoring stages of one quotient bit each,
+closes in one cycle. Matches go through the divider, restoring stages of one quotient bit each,
 and leave in code order with valid and ready. The divider is credit-controlled, so it never stalls.
 
 Build

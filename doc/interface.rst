@@ -52,11 +52,12 @@ Calibration reset
 Writing 1 to ``CTRL.CAL_RESET`` resets the scheduler, histogram, solver and build control in the
 following cycle. It aborts any accumulation, solve or build, and records RESET_ABORT in
 ``STATUS.RESULT`` if a calibration was in progress. An armed commit whose word has not been selected
-is disarmed. A spare in BUILD, or in READY or ARMED holding a build result, becomes FREE. An armed
-revert returns to PREVIOUS and an armed host commit to HOST. A commit whose word was selected
-completes. A curve pass in progress leaves the common curve invalid. The map, the tables, the
-correction path, the registers, the counters and the histogram contents are otherwise untouched.
-Histogram window reads issued during the calibration reset cycle wait one cycle.
+is disarmed. The spare is then classified by its content: a build result (in BUILD, READY or ARMED)
+becomes FREE, a revert returns to PREVIOUS and a host load to HOST. A commit whose word was selected
+completes. A histogram clear that has started runs to its end. A curve pass in progress leaves the
+common curve invalid. The map, the tables, the correction path, the registers, the counters and the
+histogram contents are otherwise untouched. A calibration reset in the cycle of the build's claim
+wins, so the claim is not made and the spare keeps its state.
 
 Ports
 =====
@@ -71,7 +72,7 @@ adc_overrange                in     LANES                   Overrange bit of sub
 adc_valid                    in     1                       The word on adc_code is a sample word
 acq_boundary                 in     1                       Acquisition-boundary pulse from the trigger controller
 m_axis_tdata                 out    LANES x 16              Slot s (bits 16s+15 to 16s) is the 12.4 sample of time slot s
-m_axis_tuser                 out    17 + LANES              Bit 0 commit marker, bits 16:1 map generation, bits 16+s overrange of slot s
+m_axis_tuser                 out    17 + LANES              Bit 0 commit marker, bits 16:1 map generation, bits 17+s overrange of slot s
 m_axis_tvalid                out    1                       Word valid. There is no tready.
 paddr                        in     16                      APB byte address
 psel, penable, pwrite        in     1 each                  APB4 control
@@ -128,7 +129,8 @@ Output word
 Slot s of ``m_axis_tdata`` is ``T[map(ORDER_ACTIVE[s])][code]`` where ``code`` is the handled code of
 that sub-ADC and ``map`` is the map in force for the word. ``m_axis_tuser[0]`` is the commit marker,
 high on exactly the word selected for a commit. ``m_axis_tuser[16:1]`` is the map generation in
-force for the word, including the marked word's new generation.
+force for the word, including the marked word's new generation. ``m_axis_tuser[17+s]`` is the
+overrange bit of slot s.
 
 Tables, map and commit
 ======================
@@ -138,18 +140,18 @@ Map and spare
 
 The map gives each sub-ADC its table. It is always a permutation of 16 of the 17 tables. The remaining
 table is the spare. No sub-ADC ever reads the spare and only the spare is ever written after the init
-sweep. The spare has one state:
+sweep. The spare has one state, shown in ``STATUS.SPARE_STATE`` by the code in parentheses:
 
 =========== ================================================= =========================
 State       Meaning                                           Who may write the spare
 =========== ================================================= =========================
-FREE        Content not usable                                Nobody
+FREE        Content not usable (code 0)                       Nobody
 PREVIOUS    Holds the table retired by the last commit of     Nobody
-            sub-ADC ``SPARE_LANE``. Revert is allowed.
-BUILD       Owned by the calibration build                    Build
-HOST        Owned by the host                                 APB table window
-READY       Complete, for sub-ADC ``SPARE_LANE``              Nobody
-ARMED       A commit to ``SPARE_LANE`` is armed               Nobody
+            sub-ADC ``SPARE_LANE``. Revert is allowed (1).
+BUILD       Owned by the calibration build (2)                Build
+HOST        Owned by the host (3)                             APB table window
+READY       Complete, for sub-ADC ``SPARE_LANE`` (4)          Nobody
+ARMED       A commit to ``SPARE_LANE`` is armed (5)           Nobody
 =========== ================================================= =========================
 
 Commit
@@ -175,7 +177,8 @@ candidates):
   selects the next candidate. The memory is cleared by the selection, a cancel and either reset.
 * Boundary timeout: with ``BOUNDARY_TIMEOUT`` = T nonzero, the first candidate presented in the
   cycle T after the arming cycle or later is selected even without a pulse. ``IRQ.BOUNDARY_TIMEOUT``
-  is set when a word is selected for this reason alone. T = 0 disables the timeout.
+  is set when a word is selected for this reason alone. T = 0 disables the timeout. T is sampled in
+  the arming cycle, so a later write of ``BOUNDARY_TIMEOUT`` applies to the next commit.
 
 The selected word is corrected with the new map and carries the marker and the new generation on the
 output. Every earlier word uses the old map and every later word the new one. Its word index is
@@ -187,7 +190,7 @@ Commands and their outcome
 
 A write to ``CMD`` or ``CTRL`` acts in the cycle after its APB access phase, the command cycle.
 Commands arrive through ``CMD``. Each is carried out in its command cycle or refused, with the result
-in ``CMD_STATUS``. A refused command changes nothing. Only one command bit may be set in a write;
+in ``CMD_STATUS``. During the init sweep every command but ORDER_APPLY is refused with code BUSY. A refused command changes nothing. Only one command bit may be set in a write;
 a write with several command bits set is refused with code MULTIPLE.
 
 ================= ===================================== ============================================
@@ -257,7 +260,9 @@ Calibration sequence
 
 ``CTRL.START`` starts a round over the sub-ADCs in ``LANE_MASK``, in increasing order. Each
 calibration clears, accumulates, solves and builds, then arms the commit of its table at the
-commit policy. A record starts only when no commit is armed and the spare is not in HOST. After the
+commit policy. A record starts only when no commit is armed and the spare is in FREE or PREVIOUS.
+The scheduler arms a finished build in the cycle after the build ends, and the spare goes from BUILD
+to ARMED directly, so no host command can meet a finished build in READY. After the
 statistics pass the build claims the spare, which succeeds only in FREE or PREVIOUS and only if the
 host has not claimed, written, committed, reverted or cancelled since the record started. The
 result of each calibration is written to ``STATUS.RESULT``, and the lane to ``STATUS.LANE``.
@@ -328,10 +333,11 @@ Histogram window
 
 The histogram window (byte addresses 0x4000 to 0x7FFC) holds bin b of the histogram chosen by
 ``HIST_SEL`` at 0x4000 + 4b. It is read-only. A read returns the bin including every increment
-accepted before the read's slot. During an accumulation the read takes the next word's slot, and
-that word is not accepted. During a solve it takes one slot in every 16 cycles. A read completes
-within 24 cycles of its access phase outside the init sweep and a histogram clear, and within
-2,072 cycles during a clear.
+accepted before the read's slot. During an accumulation the read takes the slot of the next cycle,
+and the word in that slot, if any, is not accepted. During a solve it takes one slot in every 16
+cycles. A read completes within 24 cycles of its access phase, unless it meets the init sweep or a
+histogram clear. A read that meets a clear waits for its end and completes within 2,072 cycles of
+its access phase.
 
 Register map
 ============
@@ -348,7 +354,7 @@ Offset  Name               Access Reset      Fields
                                              [4] MODE (0 relative, 1 absolute), [8] COMMIT_POLICY
                                              (0 immediate, 1 boundary)
 0x00C   LANE_MASK          RW     0xFFFF     [15:0] one bit per sub-ADC
-0x010   RECORD_LOG2        RW     20         [5:0] L, 10 to 32, other values refused
+0x010   RECORD_LOG2        RW     28         [5:0] L, 10 to 32, other values refused
 0x014   LFSR_SEED          RW     0xACE1     [15:0] nonzero
 0x018   ORDER_PENDING0     RW     0x76543210 [4s+3:4s] sub-ADC of slot s, slots 0 to 7
 0x01C   ORDER_PENDING1     RW     0xFEDCBA98 Slots 8 to 15
@@ -363,6 +369,8 @@ Offset  Name               Access Reset      Fields
 0x04C   LIM_MIN_BIN        RW     1          [31:0] minimum count of a bin inside the span
 0x050   LIM_INL            RW     0x0080     [15:0] maximum distance of an entry from 16k, 12.4
 0x054   LIM_CLAMP          RW     0x0004     [15:0] largest step down that is clamped, 12.4
+0x058   LIM_TAIL           RW     0x0040     [15:0] count left out at each end of the span,
+                                             units of 2^-16 of N
 0x060   CMD                W1     0          [0] ORDER_APPLY, [1] COMMIT, [2] REVERT, [3] CANCEL,
                                              [4] CLAIM, [5] RELEASE, [6] DISCARD, [7] CURVE_CLEAR,
                                              [11:8] LANE for COMMIT

@@ -22,8 +22,11 @@ Quantity            Definition
 first_t, last_t     Lowest and highest k with h_t(k) > 0
 first_r, last_r     Lowest and highest k with h_r(k) > 0
 width_r             last_r - first_r + 1, or 0 if the reference is empty
-k_lo, k_hi          The target's span, first_t + 1 and last_t - 1. The extreme occupied codes
-                    are left out because the signal covers them only in part.
+k_lo, k_hi          The target's span. With the tail count t = max(1, floor(N * LIM_TAIL /
+                    2^16)), k_lo is the lowest k with C_t(k-1) >= t and k_hi the highest k with
+                    N - C_t(k) >= t. The tails are left out because the signal covers them
+                    sparsely, so empty bins there say nothing about missing codes. With t = 1
+                    the span is first_t + 1 to last_t - 1.
 dist                The largest absolute value of C_t(k) - C_r(k) over k
 zero_in_span        Some h_t(k) = 0 with k_lo <= k <= k_hi
 low_in_span         Some h_t(k) < LIM_MIN_BIN with k_lo <= k <= k_hi
@@ -32,12 +35,13 @@ low_in_span         Some h_t(k) < LIM_MIN_BIN with k_lo <= k <= k_hi
 The checks of the statistics pass, in order, with O the overrange count:
 
 * CLIPPING if O * 2^16 > LIM_CLIP * N.
-* AMPLITUDE_LOW if width_r < LIM_MIN_SPAN, or the target is empty, or k_lo > k_hi.
+* AMPLITUDE_LOW if width_r < LIM_MIN_SPAN, or the target is empty, or k_lo > k_hi (also when no
+  k meets either bound).
 * TONE_LOCKED if dist * 2^16 > LIM_DIST * N.
 * MISSING_CODE if zero_in_span.
 * LOW_BIN_COUNT if low_in_span.
 
-The products are exact (49 bits). A calibration refused here never claims the spare.
+The products are exact (49 bits). Note that t needs the same product with LIM_TAIL. A calibration refused here never claims the spare.
 
 Relative mode
 =============
@@ -57,14 +61,12 @@ For each target code k from k_lo to k_hi, its doubled cumulative centre is::
 Its reference bin j is the smallest j with 2 * C_r(j) > D(k). Such a j always exists inside the span
 and has h_r(j) > 0. The fraction of bin j below the centre is::
 
-    num = D(k) - 2 * C_r(j-1)
-    den = 2 * h_r(j)
-    s   = max(0, L - 30)                               (L = RECORD_LOG2)
-    f   = min(2^20 - 1, floor((num >> s) * 2^20 / (den >> s)))
+    num = D(k) - 2 * C_r(j-1)                          (34 bits, num < 2 * h_r(j))
+    f   = floor(num * 2^19 / h_r(j))                   (20 bits)
 
-The shift s is the same for every division of a calibration and keeps the divisor within 32 bits.
-If the shifted divisor is 0 (h_r(j) = 1 with s = 2), f = 2^20 - 1. The matched position on the
-reference scale is j - 1/2 + f / 2^20. The search for j never passes bin 4095, so histograms whose
+The divisor h_r(j) fits 32 bits and num < 2 h_r(j), so f < 2^20 and the division is exact with no
+shift of its operands. The matched position on the reference scale is j - 1/2 + f / 2^20.
+The search for j never passes bin 4095, so histograms whose
 sums disagree cannot stall it.
 
 Common curve
@@ -119,6 +121,6 @@ below.
 Transition level k (k = 1 to 4095) of a histogram is u(k) = -cos(pi * C(k-1) / N), with C/N from the
 divider at 20 fractional bits, the cosine from a 1,024-entry quarter-wave table with 18 fractional
 bits and linear interpolation, and the endpoint gain (19 bits) and offset mapping u(1) and u(4095)
-onto the ideal levels 0.5 and 4094.5. Code centres are the mean of their two levels, rounded to
+onto the ideal levels 0.5 and 4094.5. The curve pass writes T(0) = T(1) - 32. Code centres are the mean of their two levels, rounded to
 nearest at 12.4. An accepted absolute calibration then runs the curve pass, which computes the levels
 of the reference histogram the same way and writes them into the common curve.

@@ -121,6 +121,7 @@ package ost_pkg;
     logic [BIN_W-1:0] limit_min_bin;
     logic [ENTRY_W-1:0] limit_inl;
     logic [ENTRY_W-1:0] limit_clamp;
+    logic [LIMIT_W-1:0] limit_tail;
   } cfg_t;
 
   // one-cycle host commands decoded by ost_regs
