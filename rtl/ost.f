@@ -26,6 +26,8 @@ rtl/ost_ingress.sv
 rtl/ost_correct.sv
 
 // tables
+rtl/ost_table_bank.sv
+rtl/ost_tables_spare.sv
 rtl/ost_tables.sv
 
 // histograms

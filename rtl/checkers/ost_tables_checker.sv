@@ -1,0 +1,217 @@
+module ost_tables_checker #(
+    parameter int unsigned LANES  = ost_pkg::LANES,
+    parameter int unsigned CODE_W = ost_pkg::CODE_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // map
+    input logic [LANES-1:0][$clog2(LANES+1)-1:0] table_of_lane,
+    input logic [LANES:0][$clog2(LANES)-1:0] lane_of_table,
+    input logic [LANES:0] table_live,
+    input logic [$clog2(LANES+1)-1:0] spare_table,
+    input logic [ost_pkg::GEN_W-1:0] generation,
+
+    // commit
+    input ost_pkg::spare_state_e spare_state,
+    input logic armed,
+    input logic arm_start,
+    input logic select,
+    input logic commit_done,
+    input logic fence,
+    input logic cal_reset,
+    input ost_pkg::table_op_e op,
+    input logic op_accept,
+    input logic op_refuse,
+
+    // memories
+    input logic init_busy,
+    input logic [LANES:0] lane_enable,
+    input logic [LANES:0] bank_write,
+    input logic write_go,
+    input logic host_write_go,
+    input logic build_write_go,
+
+    // host window
+    input logic host_request,
+    input logic host_write,
+    input logic [$clog2(LANES+1)-1:0] host_table_index,
+    input logic [CODE_W-2:0] host_addr,
+    input logic [2*ost_pkg::ENTRY_W-1:0] host_wdata,
+    input logic host_pending,
+    input logic host_done,
+
+    // build port
+    input logic build_write_valid,
+    input logic build_write_ready,
+    input logic build_read_valid,
+    input logic build_read_ready,
+    input logic build_read_data_valid
+);
+
+  import ost_pkg::*;
+
+  localparam int unsigned TABLES = LANES + 1;
+  localparam int unsigned TABLE_W = $clog2(TABLES);
+  localparam int unsigned HOST_READ_WAIT = 8;
+  localparam int unsigned BUILD_READ_WAIT = 4;
+  localparam int unsigned WRITE_WAIT = WRITE_FENCE + 2;
+
+  logic map_ok;
+  logic [LANES*TABLE_W+TABLE_W+GEN_W-1:0] map_view;
+  logic [LANES*TABLE_W+TABLE_W+GEN_W-1:0] map_view_q;
+  logic [GEN_W-1:0] generation_step_q;
+  logic [TABLE_W+CODE_W-1+2*ENTRY_W:0] host_command;
+  logic [TABLE_W+CODE_W-1+2*ENTRY_W:0] host_command_q;
+  logic host_owner;
+  logic build_owner;
+
+  // every table is the spare or read by exactly one lane, and the inverse map agrees
+  always_comb begin
+    map_ok = spare_table < TABLE_W'(TABLES) && !table_live[spare_table];
+    for (int unsigned index = 0; index < TABLES; index++) begin
+      automatic int unsigned users = 0;
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        if (table_of_lane[lane] == TABLE_W'(index)) begin
+          users++;
+        end
+      end
+      if (spare_table == TABLE_W'(index)) begin
+        map_ok &= users == 0;
+      end else begin
+        map_ok &= users == 1 && table_live[index] &&
+            table_of_lane[lane_of_table[index]] == TABLE_W'(index);
+      end
+    end
+  end
+
+  assign map_view = {table_of_lane, spare_table, generation};
+  assign host_command = {host_write, host_table_index, host_addr, host_wdata};
+
+  // last cycle's values
+  always_ff @(posedge clk) begin
+    map_view_q <= map_view;
+    generation_step_q <= generation + GEN_W'(1);
+    host_command_q <= host_command;
+  end
+
+  assign host_owner = spare_state == SPARE_FREE || spare_state == SPARE_PREVIOUS ||
+      spare_state == SPARE_HOST;
+  assign build_owner = spare_state == SPARE_BUILD;
+
+  // map
+  a_map_permutation :
+  assert property (@(posedge clk) disable iff (!rst_n) map_ok);
+  a_map_changes_at_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) !commit_done |=> map_view == map_view_q);
+  a_generation_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_done |=> generation == generation_step_q);
+
+  // commit
+  a_select_while_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) select |-> armed);
+  a_armed_state :
+  assert property (@(posedge clk) disable iff (!rst_n) armed == (spare_state == SPARE_ARMED));
+  a_arm_start_once :
+  assert property (@(posedge clk) disable iff (!rst_n) arm_start |-> !armed ##1 armed);
+  a_commit_to_previous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_done |=> spare_state == SPARE_PREVIOUS && fence);
+  a_op_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (op != TABLE_OP_NONE) == (op_accept || op_refuse) && !(op_accept && op_refuse));
+  a_op_not_in_cal_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) cal_reset |-> !op_accept);
+
+  // memories
+  a_no_spare_lane_read :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_enable[spare_table] |-> fence);
+  a_write_spare_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !init_busy |-> (bank_write & ~((TABLES)'(1) << spare_table)) == '0);
+  a_write_after_fence :
+  assert property (@(posedge clk) disable iff (!rst_n) write_go |-> !fence && !init_busy);
+  a_one_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(host_write_go && build_write_go) && (!host_write_go || host_owner) &&
+      (!build_write_go || build_owner));
+  a_no_lane_read_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) init_busy |-> lane_enable == '0);
+
+  // host window
+  a_host_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_request && !host_done |=> host_request && host_command == host_command_q);
+  a_host_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) host_done |=> !host_done);
+  a_host_done_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) host_done |-> host_request && host_pending);
+  a_host_read_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_request && !host_write && !host_pending && !init_busy |-> ##[1:HOST_READ_WAIT]
+      host_done);
+  // an operation holds a host write back for its cycle, so only quiet stretches are bounded
+  a_host_write_wait :
+  assert property (@(posedge clk) disable iff (!rst_n || op != TABLE_OP_NONE)
+      host_request && host_write && !host_pending && !init_busy |-> ##[1:WRITE_WAIT] host_done);
+
+  // build port
+  a_build_read_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      build_read_valid && !build_read_ready |=> build_read_valid);
+  a_build_read_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      build_read_valid && !init_busy |-> ##[0:BUILD_READ_WAIT] build_read_ready);
+  a_build_read_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      build_read_valid && build_read_ready |-> ##2 build_read_data_valid);
+  a_build_write_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      build_write_valid && !build_write_ready |=> build_write_valid);
+  a_build_write_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      build_write_valid && !init_busy |-> ##[0:WRITE_WAIT] build_write_ready);
+
+endmodule
+
+bind ost_tables ost_tables_checker #(
+    .LANES (LANES),
+    .CODE_W(CODE_W)
+) u_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .table_of_lane        (map.table_of_lane),
+    .lane_of_table        (map.lane_of_table),
+    .table_live           (map.table_live),
+    .spare_table          (map.spare_table),
+    .generation           (map.generation),
+    .spare_state          (spare_state),
+    .armed                (select.armed),
+    .arm_start            (select.arm_start),
+    .select               (select.select),
+    .commit_done          (ctrl.commit_done),
+    .fence                (fence),
+    .cal_reset            (ctrl.cal_reset),
+    .op                   (ctrl.op),
+    .op_accept            (ctrl.op_accept),
+    .op_refuse            (ctrl.op_refuse),
+    .init_busy            (init_busy),
+    .lane_enable          (lane_read.enable),
+    .bank_write           (bank_write),
+    .write_go             (write_go),
+    .host_write_go        (host_write_go),
+    .build_write_go       (build_write_go),
+    .host_request         (host.request),
+    .host_write           (host.write),
+    .host_table_index     (host.table_index),
+    .host_addr            (host.addr),
+    .host_wdata           (host.wdata),
+    .host_pending         (host_pending_q),
+    .host_done            (host.done),
+    .build_write_valid    (build.write_valid),
+    .build_write_ready    (build.write_ready),
+    .build_read_valid     (build.read_valid),
+    .build_read_ready     (build.read_ready),
+    .build_read_data_valid(build.read_data_valid)
+);
