@@ -19,9 +19,7 @@ package ost_pkg;
   localparam int unsigned APB_DATA_W = 32;
 
   // correction path
-  localparam int unsigned CORRECT_LATENCY = 6;
   localparam int unsigned WRITE_FENCE = 4;
-  localparam int unsigned INIT_CYCLES = 2048;
   localparam int unsigned SOLVE_HOST_PERIOD = 16;
 
   // reset values

@@ -1,10 +1,9 @@
 // scheduler to ost_tables: spare ownership, arming and host commands, with the spare's state back
 interface ost_table_ctrl_if #(
-    parameter int unsigned LANES = ost_pkg::LANES,
+    parameter int unsigned LANES  = ost_pkg::LANES,
     parameter int unsigned TABLES = LANES + 1
 ) ();
   localparam int unsigned LANE_W = $clog2(LANES);
-  localparam int unsigned TABLE_W = $clog2(TABLES);
 
   // one operation a cycle, answered in the same cycle
   ost_pkg::table_op_e op;

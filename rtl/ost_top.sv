@@ -1,9 +1,7 @@
-module ost_top
-  import ost_pkg::*;
-#(
-    parameter int unsigned LANES = ost_pkg::LANES,
+module ost_top #(
+    parameter int unsigned LANES  = ost_pkg::LANES,
     parameter int unsigned CODE_W = ost_pkg::CODE_W,
-    parameter int unsigned BIN_W = ost_pkg::BIN_W
+    parameter int unsigned BIN_W  = ost_pkg::BIN_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,46 +13,46 @@ module ost_top
     input logic acq_boundary,
 
     // corrected samples
-    output logic [LANES*ENTRY_W-1:0] m_axis_tdata,
-    output logic [1+GEN_W+LANES-1:0] m_axis_tuser,
+    output logic [LANES*ost_pkg::ENTRY_W-1:0] m_axis_tdata,
+    output logic [1+ost_pkg::GEN_W+LANES-1:0] m_axis_tuser,
     output logic m_axis_tvalid,
 
     // host
-    input logic [APB_ADDR_W-1:0] paddr,
+    input logic [ost_pkg::APB_ADDR_W-1:0] paddr,
     input logic psel,
     input logic penable,
     input logic pwrite,
-    input logic [APB_DATA_W-1:0] pwdata,
-    input logic [APB_DATA_W/8-1:0] pstrb,
+    input logic [ost_pkg::APB_DATA_W-1:0] pwdata,
+    input logic [ost_pkg::APB_DATA_W/8-1:0] pstrb,
     input logic [2:0] pprot,
-    output logic [APB_DATA_W-1:0] prdata,
+    output logic [ost_pkg::APB_DATA_W-1:0] prdata,
     output logic pready,
     output logic pslverr,
 
     // front end
     output logic cal_req,
-    input logic cal_ack,
+    input  logic cal_ack,
 
     output logic irq
 );
 
   localparam int unsigned TABLES = LANES + 1;
 
-  cfg_t cfg;
-  command_t command;
-  events_t seq_events;
-  seq_state_e seq_state;
+  ost_pkg::cfg_t cfg;
+  ost_pkg::command_t command;
+  ost_pkg::events_t seq_events;
+  ost_pkg::seq_state_e seq_state;
   logic [$clog2(LANES)-1:0] seq_lane;
-  result_e seq_result;
+  ost_pkg::result_e seq_result;
   logic seq_busy;
   logic command_done;
-  command_status_e command_code;
+  ost_pkg::command_status_e command_code;
   logic cal_ack_sync;
 
   logic [LANES-1:0][CODE_W-1:0] lane_code;
-  logic [LANES-1:0][ENTRY_W-1:0] out_sample;
+  logic [LANES-1:0][ost_pkg::ENTRY_W-1:0] out_sample;
   logic out_marker;
-  logic [GEN_W-1:0] out_generation;
+  logic [ost_pkg::GEN_W-1:0] out_generation;
   logic [LANES-1:0] out_overrange;
 
   ost_word_if #(
@@ -66,7 +64,7 @@ module ost_top
       .LANES (LANES),
       .TABLES(TABLES)
   ) map ();
-  ost_select_if select ();
+  ost_select_if commit_select ();
   ost_lane_read_if #(
       .TABLES(TABLES),
       .ADDR_W(CODE_W - 1)
@@ -127,7 +125,7 @@ module ost_top
       .lfsr_seed     (cfg.lfsr_seed),
       .timeout       (cfg.boundary_timeout),
       .ctrl          (ingress_ctrl),
-      .select        (select),
+      .select        (commit_select),
       .word          (word),
       .tap           (tap)
   );
@@ -152,14 +150,14 @@ module ost_top
       .LANES (LANES),
       .CODE_W(CODE_W)
   ) u_tables (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .map        (map),
-      .select     (select),
-      .lane_read  (lane_read),
-      .host       (table_host),
-      .build      (table_build),
-      .ctrl       (table_ctrl)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .map      (map),
+      .select   (commit_select),
+      .lane_read(lane_read),
+      .host     (table_host),
+      .build    (table_build),
+      .ctrl     (table_ctrl)
   );
 
   ost_hist #(
@@ -190,68 +188,72 @@ module ost_top
       .LANES (LANES),
       .CODE_W(CODE_W)
   ) u_build (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .cfg  (cfg),
-      .ctrl (build_ctrl),
+      .cfg(cfg),
+      .ctrl(build_ctrl),
       .match(match),
       .table_port(table_build)
   );
 
-  ost_seq #(.LANES(LANES)) u_seq (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .cfg          (cfg),
-      .command      (command),
-      .cal_ack_sync (cal_ack_sync),
-      .cal_req      (cal_req),
-      .map          (map),
-      .table_ctrl   (table_ctrl),
-      .hist_ctrl    (hist_ctrl),
-      .solve_ctrl   (solve_ctrl),
-      .build_ctrl   (build_ctrl),
-      .ingress_ctrl (ingress_ctrl),
-      .state        (seq_state),
-      .lane         (seq_lane),
-      .result       (seq_result),
-      .busy         (seq_busy),
-      .events       (seq_events),
-      .command_done (command_done),
-      .command_code (command_code)
+  ost_seq #(
+      .LANES(LANES)
+  ) u_seq (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .command     (command),
+      .cal_ack_sync(cal_ack_sync),
+      .cal_req     (cal_req),
+      .map         (map),
+      .table_ctrl  (table_ctrl),
+      .hist_ctrl   (hist_ctrl),
+      .solve_ctrl  (solve_ctrl),
+      .build_ctrl  (build_ctrl),
+      .ingress_ctrl(ingress_ctrl),
+      .state       (seq_state),
+      .lane        (seq_lane),
+      .result      (seq_result),
+      .busy        (seq_busy),
+      .events      (seq_events),
+      .command_done(command_done),
+      .command_code(command_code)
   );
 
-  ost_regs #(.LANES(LANES)) u_regs (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .paddr        (paddr),
-      .psel         (psel),
-      .penable      (penable),
-      .pwrite       (pwrite),
-      .pwdata       (pwdata),
-      .pstrb        (pstrb),
-      .pprot        (pprot),
-      .prdata       (prdata),
-      .pready       (pready),
-      .pslverr      (pslverr),
-      .irq          (irq),
-      .cfg          (cfg),
-      .command      (command),
-      .ingress_ctrl (ingress_ctrl),
-      .table_host   (table_host),
-      .hist_host    (hist_host),
-      .table_status (table_ctrl),
-      .hist_status  (hist_ctrl),
-      .map          (map),
-      .seq_state    (seq_state),
-      .seq_lane     (seq_lane),
-      .seq_result   (seq_result),
-      .seq_busy     (seq_busy),
-      .curve_valid  (build_ctrl.curve_valid),
-      .cal_req      (cal_req),
-      .cal_ack_sync (cal_ack_sync),
-      .seq_events   (seq_events),
-      .command_done (command_done),
-      .command_code (command_code)
+  ost_regs #(
+      .LANES(LANES)
+  ) u_regs (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .paddr       (paddr),
+      .psel        (psel),
+      .penable     (penable),
+      .pwrite      (pwrite),
+      .pwdata      (pwdata),
+      .pstrb       (pstrb),
+      .pprot       (pprot),
+      .prdata      (prdata),
+      .pready      (pready),
+      .pslverr     (pslverr),
+      .irq         (irq),
+      .cfg         (cfg),
+      .command     (command),
+      .ingress_ctrl(ingress_ctrl),
+      .table_host  (table_host),
+      .hist_host   (hist_host),
+      .table_status(table_ctrl),
+      .hist_status (hist_ctrl),
+      .map         (map),
+      .seq_state   (seq_state),
+      .seq_lane    (seq_lane),
+      .seq_result  (seq_result),
+      .seq_busy    (seq_busy),
+      .curve_valid (build_ctrl.curve_valid),
+      .cal_req     (cal_req),
+      .cal_ack_sync(cal_ack_sync),
+      .seq_events  (seq_events),
+      .command_done(command_done),
+      .command_code(command_code)
   );
 
 endmodule
