@@ -104,6 +104,7 @@ module ost_tables #(
       .op_lane          (ctrl.op_lane),
       .op_policy        (ctrl.op_policy),
       .cal_reset        (ctrl.cal_reset),
+      .sweep            (sweep_q),
       .op_accept        (ctrl.op_accept),
       .op_refuse        (ctrl.op_refuse),
       .host_write_accept(host_write_go),

@@ -12,6 +12,7 @@ module ost_tables_spare #(
     input logic [LANE_W-1:0] op_lane,
     input ost_pkg::commit_policy_e op_policy,
     input logic cal_reset,
+    input logic sweep,
     output logic op_accept,
     output logic op_refuse,
 
@@ -72,7 +73,7 @@ module ost_tables_spare #(
       TABLE_OP_BUILD_DONE: op_allowed = state_q == SPARE_BUILD;
       TABLE_OP_BUILD_FAIL: op_allowed = state_q == SPARE_BUILD;
       TABLE_OP_ARM_BUILD: begin
-        op_allowed = state_q == SPARE_READY && source_q == SOURCE_BUILD;
+        op_allowed = (state_q == SPARE_BUILD || state_q == SPARE_READY) && source_q == SOURCE_BUILD;
         op_arms = 1'b1;
       end
       TABLE_OP_HOST_COMMIT: begin
@@ -93,7 +94,7 @@ module ost_tables_spare #(
   end
 
   // the calibration reset cycle takes no operation, so the two never have to be merged
-  assign op_accept  = op != TABLE_OP_NONE && op_allowed && !cal_reset;
+  assign op_accept  = op != TABLE_OP_NONE && op_allowed && !cal_reset && !sweep;
   assign op_refuse  = op != TABLE_OP_NONE && !op_accept;
 
   assign select_now = select.select && armed_q;
@@ -110,10 +111,9 @@ module ost_tables_spare #(
       state_d  = SPARE_PREVIOUS;
       source_d = SOURCE_REVERT;
       armed_d  = 1'b0;
-    end else if (cal_reset && (state_q == SPARE_BUILD || state_q == SPARE_READY)) begin
-      state_d  = SPARE_FREE;
-      source_d = SOURCE_NONE;
-    end else if (cal_reset && state_q == SPARE_ARMED) begin
+    end else if (cal_reset && (state_q == SPARE_BUILD || state_q == SPARE_READY ||
+                               state_q == SPARE_ARMED)) begin
+      // classified by content, so a host commit of a build result still counts as a build
       armed_d = 1'b0;
       case (source_q)
         SOURCE_REVERT: state_d = SPARE_PREVIOUS;

@@ -14,6 +14,7 @@ module ost_tables_checker #(
 
     // commit
     input ost_pkg::spare_state_e spare_state,
+    input ost_pkg::spare_source_e spare_source,
     input logic armed,
     input logic arm_start,
     input logic select,
@@ -65,6 +66,7 @@ module ost_tables_checker #(
   logic [TABLE_W+CODE_W-1+2*ENTRY_W:0] host_command_q;
   logic host_owner;
   logic build_owner;
+  logic source_ok;
 
   // every table is the spare or read by exactly one lane, and the inverse map agrees
   always_comb begin
@@ -99,6 +101,17 @@ module ost_tables_checker #(
       spare_state == SPARE_HOST;
   assign build_owner = spare_state == SPARE_BUILD;
 
+  always_comb begin
+    case (spare_state)
+      SPARE_FREE: source_ok = spare_source == SOURCE_NONE;
+      SPARE_PREVIOUS: source_ok = spare_source == SOURCE_REVERT;
+      SPARE_BUILD, SPARE_READY: source_ok = spare_source == SOURCE_BUILD;
+      SPARE_HOST: source_ok = spare_source == SOURCE_HOST;
+      SPARE_ARMED: source_ok = spare_source != SOURCE_NONE;
+      default: source_ok = 1'b0;
+    endcase
+  end
+
   // map
   a_map_permutation :
   assert property (@(posedge clk) disable iff (!rst_n) map_ok);
@@ -123,6 +136,29 @@ module ost_tables_checker #(
       (op != TABLE_OP_NONE) == (op_accept || op_refuse) && !(op_accept && op_refuse));
   a_op_not_in_cal_reset :
   assert property (@(posedge clk) disable iff (!rst_n) cal_reset |-> !op_accept);
+  a_op_not_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) init_busy |-> !op_accept);
+  a_arm_build :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op == TABLE_OP_ARM_BUILD && op_accept |->
+      spare_source == SOURCE_BUILD && (spare_state == SPARE_BUILD || spare_state == SPARE_READY)
+      ##1 spare_state == SPARE_ARMED);
+
+  // spare content, and the calibration reset sorting by it
+  a_source_of_state :
+  assert property (@(posedge clk) disable iff (!rst_n) source_ok);
+  a_cal_reset_build_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cal_reset && !commit_done && spare_source == SOURCE_BUILD |=>
+      spare_state == SPARE_FREE && !armed);
+  a_cal_reset_revert :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cal_reset && !commit_done && spare_state == SPARE_ARMED && spare_source == SOURCE_REVERT
+      |=> spare_state == SPARE_PREVIOUS && !armed);
+  a_cal_reset_host_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cal_reset && !commit_done && spare_source == SOURCE_HOST |=>
+      spare_state == SPARE_HOST && !armed);
 
   // memories
   a_no_spare_lane_read :
@@ -187,6 +223,7 @@ bind ost_tables ost_tables_checker #(
     .spare_table          (map.spare_table),
     .generation           (map.generation),
     .spare_state          (spare_state),
+    .spare_source         (spare_source),
     .armed                (select.armed),
     .arm_start            (select.arm_start),
     .select               (select.select),

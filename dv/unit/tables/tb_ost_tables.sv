@@ -17,6 +17,7 @@ module tb_ost_tables;
   localparam int unsigned OP_COUNT = 12;
   localparam int unsigned WAIT_LIMIT = WORDS + 100;
   localparam int unsigned STALL_LIMIT = 32;
+  localparam int unsigned ARM_KINDS = 5;
 
   typedef logic [DATA_W-1:0] word_t;
 
@@ -121,6 +122,7 @@ module tb_ost_tables;
   logic [INDEX_W-1:0] m_commit_index;
   int unsigned m_fence;
   int unsigned m_awake;
+  int unsigned m_arm_kind;
   word_t m_mem[TABLES][WORDS];
 
   // agents
@@ -180,6 +182,10 @@ module tb_ost_tables;
   int unsigned spare_reads_in_build;
   int unsigned fence_write_waits;
   int unsigned commits;
+  int unsigned cal_reset_armed[ARM_KINDS];
+  int unsigned cancel_armed[ARM_KINDS];
+  int unsigned ops_in_sweep;
+  int unsigned claims_in_cal_reset;
 
   function automatic word_t identity(int unsigned word);
     logic [ENTRY_W-1:0] low;
@@ -208,17 +214,28 @@ module tb_ost_tables;
     endcase
   endfunction
 
+  // 0 build armed from BUILD, 1 build armed from READY, 2 host commit from READY,
+  // 3 host commit from HOST, 4 revert
+  function automatic int unsigned arm_kind();
+    case (op)
+      TABLE_OP_ARM_BUILD: return m_state == SPARE_BUILD ? 0 : 1;
+      TABLE_OP_HOST_COMMIT: return m_state == SPARE_READY ? 2 : 3;
+      default: return 4;
+    endcase
+  endfunction
+
   function automatic bit model_init_busy();
     return !rst_n || m_awake < WORDS;
   endfunction
 
   // operation rules
   function automatic bit model_op_allowed();
-    if (cal_reset) return 0;
+    if (cal_reset || model_init_busy()) return 0;
     case (op)
       TABLE_OP_BUILD_CLAIM: return m_state == SPARE_FREE || m_state == SPARE_PREVIOUS;
       TABLE_OP_BUILD_DONE, TABLE_OP_BUILD_FAIL: return m_state == SPARE_BUILD;
-      TABLE_OP_ARM_BUILD: return m_state == SPARE_READY && m_source == SOURCE_BUILD;
+      TABLE_OP_ARM_BUILD:
+      return (m_state == SPARE_BUILD || m_state == SPARE_READY) && m_source == SOURCE_BUILD;
       TABLE_OP_HOST_COMMIT:
       return m_state == SPARE_HOST || (m_state == SPARE_READY && m_lane == op_lane);
       TABLE_OP_REVERT: return m_state == SPARE_PREVIOUS;
@@ -251,6 +268,7 @@ module tb_ost_tables;
     m_commit_index = '0;
     m_fence = 0;
     m_awake = 0;
+    m_arm_kind = 0;
     for (int index = 0; index < TABLES; index++) begin
       for (int word = 0; word < WORDS; word++) begin
         m_mem[index][word] = identity(word);
@@ -549,6 +567,11 @@ module tb_ost_tables;
     end
     if (selected && op == TABLE_OP_CANCEL) cancel_in_select++;
     if (selected && cal_reset) cal_reset_in_select++;
+    if (!selected && cal_reset && m_armed) cal_reset_armed[m_arm_kind]++;
+    if (accept && op == TABLE_OP_CANCEL) cancel_armed[m_arm_kind]++;
+    if (busy && op != TABLE_OP_NONE) ops_in_sweep++;
+    if (cal_reset && op == TABLE_OP_BUILD_CLAIM && m_state inside {SPARE_FREE, SPARE_PREVIOUS})
+      claims_in_cal_reset++;
 
     // next state: selection, then calibration reset, then the operation, then a host write
     next_state  = m_state;
@@ -560,10 +583,8 @@ module tb_ost_tables;
       next_state  = SPARE_PREVIOUS;
       next_source = SOURCE_REVERT;
       next_armed  = 0;
-    end else if (cal_reset && m_state inside {SPARE_BUILD, SPARE_READY}) begin
-      next_state  = SPARE_FREE;
-      next_source = SOURCE_NONE;
-    end else if (cal_reset && m_state == SPARE_ARMED) begin
+    end else if (cal_reset && m_state inside {SPARE_BUILD, SPARE_READY, SPARE_ARMED}) begin
+      // the content decides, whatever armed it
       next_armed = 0;
       if (m_source == SOURCE_REVERT) begin
         next_state = SPARE_PREVIOUS;
@@ -589,6 +610,7 @@ module tb_ost_tables;
           next_state  = SPARE_ARMED;
           next_armed  = 1;
           next_policy = op_policy;
+          m_arm_kind  = arm_kind();
           if (op == TABLE_OP_HOST_COMMIT && m_state == SPARE_HOST) next_lane = op_lane;
         end
         TABLE_OP_CANCEL: begin
@@ -712,6 +734,17 @@ module tb_ost_tables;
   endtask
 
   task automatic expect_state(spare_state_e state, spare_source_e source, string where);
+    if (!(host_pending && host_write) &&
+        (ctrl.spare_state !== state || ctrl.spare_source !== source)) begin
+      fail($sformatf(
+           "%s: unit in %s/%s, expected %s/%s",
+           where,
+           ctrl.spare_state.name(),
+           ctrl.spare_source.name(),
+           state.name(),
+           source.name()
+           ));
+    end
     if (m_state != state || m_source != source) begin
       fail($sformatf(
            "%s: model in %s/%s, expected %s/%s",
@@ -747,8 +780,9 @@ module tb_ost_tables;
     expect_state(SPARE_FREE, SOURCE_NONE, "to_free");
   endtask
 
-  // slot 0 FREE, 1 PREVIOUS, 2 BUILD, 3 HOST, 4 READY, 5 to 7 ARMED from build, host, revert
-  task automatic goto_slot(int unsigned slot, int unsigned lane);
+  // slot 0 FREE, 1 PREVIOUS, 2 BUILD, 3 HOST, 4 READY, 5 to 7 ARMED from build, host, revert;
+  // a build result is armed from BUILD (route 0), from READY (1) or by a host commit (2)
+  task automatic goto_slot(int unsigned slot, int unsigned lane, int unsigned route = 0);
     to_free();
     case (slot)
       1, 7: begin
@@ -758,10 +792,15 @@ module tb_ost_tables;
         expect_state(SPARE_PREVIOUS, SOURCE_REVERT, "goto previous");
         if (slot == 7) do_op(TABLE_OP_REVERT);
       end
-      2, 4, 5: begin
+      2, 4: begin
         do_op(TABLE_OP_BUILD_CLAIM, lane);
-        if (slot != 2) do_op(TABLE_OP_BUILD_DONE);
-        if (slot == 5) do_op(TABLE_OP_ARM_BUILD);
+        if (slot == 4) do_op(TABLE_OP_BUILD_DONE);
+      end
+      5: begin
+        do_op(TABLE_OP_BUILD_CLAIM, lane);
+        if (route != 0) do_op(TABLE_OP_BUILD_DONE);
+        if (route == 2) do_op(TABLE_OP_HOST_COMMIT, lane);
+        else do_op(TABLE_OP_ARM_BUILD);
       end
       3, 6: begin
         do_op(TABLE_OP_CLAIM);
@@ -770,6 +809,7 @@ module tb_ost_tables;
       default: ;
     endcase
     if (state_slot(m_state, m_source) != slot) fail($sformatf("could not reach slot %0d", slot));
+    if (slot >= 2 && slot != 3 && m_lane != LANE_W'(lane)) fail("spare lane lost on the way");
   endtask
 
   task automatic host_access(bit write, int unsigned table_index, int unsigned addr, word_t wdata);
@@ -795,7 +835,7 @@ module tb_ost_tables;
         for (int match = 0; match < 2; match++) begin
           int unsigned lane;
           lane = $urandom_range(LANES - 1);
-          goto_slot(slot, lane);
+          goto_slot(slot, lane, $urandom_range(2));
           op = table_op_e'(code);
           op_lane = LANE_W'(match != 0 ? lane : lane + 1);
           op_policy = commit_policy_e'($urandom_range(1));
@@ -809,19 +849,39 @@ module tb_ost_tables;
 
   // cancel, calibration reset and selection meeting in one cycle
   task automatic test_meetings();
-    spare_state_e disarmed[3];
-    spare_source_e disarmed_source[3];
-    int unsigned slots[3];
+    spare_state_e disarmed[5];
+    spare_source_e disarmed_source[5];
+    spare_state_e cancelled[5];
+    int unsigned slots[5];
+    int unsigned routes[5];
     $display("cancel and calibration reset around the selection");
-    slots = '{5, 6, 7};
-    disarmed = '{SPARE_FREE, SPARE_HOST, SPARE_PREVIOUS};
-    disarmed_source = '{SOURCE_NONE, SOURCE_HOST, SOURCE_REVERT};
-    for (int kind = 0; kind < 3; kind++) begin
+    slots = '{5, 5, 5, 6, 7};
+    routes = '{0, 1, 2, 0, 0};
+    disarmed = '{SPARE_FREE, SPARE_FREE, SPARE_FREE, SPARE_HOST, SPARE_PREVIOUS};
+    disarmed_source = '{SOURCE_NONE, SOURCE_NONE, SOURCE_NONE, SOURCE_HOST, SOURCE_REVERT};
+    cancelled = '{SPARE_READY, SPARE_READY, SPARE_READY, SPARE_HOST, SPARE_PREVIOUS};
+    for (int kind = 0; kind < 5; kind++) begin
       int unsigned lane;
       lane = $urandom_range(LANES - 1);
 
+      // cancel before the selection returns the content to its own state
+      goto_slot(slots[kind], lane, routes[kind]);
+      do_op(TABLE_OP_CANCEL);
+      expect_state(cancelled[kind],
+                   disarmed_source[kind] == SOURCE_NONE ? SOURCE_BUILD : disarmed_source[kind],
+                   "cancel");
+      if (m_state != SPARE_HOST && m_lane != LANE_W'(lane)) fail("lane lost by the cancel");
+      if (cancelled[kind] == SPARE_READY) begin
+        // a cancelled build result can still be committed by the host, then reset away
+        do_op(TABLE_OP_HOST_COMMIT, lane);
+        expect_state(SPARE_ARMED, SOURCE_BUILD, "host commit after cancel");
+        cal_reset = 1;
+        tick();
+        expect_state(SPARE_FREE, SOURCE_NONE, "cal_reset of a host-committed build result");
+      end
+
       // cancel in the selection cycle: the selection wins
-      goto_slot(slots[kind], lane);
+      goto_slot(slots[kind], lane, routes[kind]);
       tick();
       op = TABLE_OP_CANCEL;
       select_now = 1;
@@ -835,7 +895,7 @@ module tb_ost_tables;
       quiet(WRITE_FENCE);
 
       // calibration reset before the selection
-      goto_slot(slots[kind], lane);
+      goto_slot(slots[kind], lane, routes[kind]);
       tick();
       cal_reset = 1;
       tick();
@@ -843,7 +903,7 @@ module tb_ost_tables;
       if (select.armed !== 1'b0) fail("armed after cal_reset");
 
       // calibration reset in the selection cycle: the commit completes
-      goto_slot(slots[kind], lane);
+      goto_slot(slots[kind], lane, routes[kind]);
       tick();
       cal_reset = 1;
       select_now = 1;
@@ -853,7 +913,7 @@ module tb_ost_tables;
       quiet(2);
 
       // calibration reset after the selection leaves PREVIOUS alone
-      goto_slot(slots[kind], lane);
+      goto_slot(slots[kind], lane, routes[kind]);
       select_now = 1;
       tick();
       cal_reset = 1;
@@ -878,6 +938,41 @@ module tb_ost_tables;
     cal_reset = 1;
     tick();
     expect_state(SPARE_PREVIOUS, SOURCE_REVERT, "cal_reset in PREVIOUS");
+
+    // the calibration reset beats the build claim in its cycle
+    to_free();
+    op = TABLE_OP_BUILD_CLAIM;
+    cal_reset = 1;
+    tick();
+    expect_state(SPARE_FREE, SOURCE_NONE, "claim in cal_reset from FREE");
+    goto_slot(1, 2 % LANES);
+    op = TABLE_OP_BUILD_CLAIM;
+    op_lane = LANE_W'(3 % LANES);
+    cal_reset = 1;
+    tick();
+    expect_state(SPARE_PREVIOUS, SOURCE_REVERT, "claim in cal_reset from PREVIOUS");
+    if (ctrl.spare_lane !== LANE_W'(2 % LANES)) fail("claim in cal_reset moved the lane");
+  endtask
+
+  // no operation is taken while the sweep runs
+  task automatic test_sweep_ops();
+    int unsigned refused;
+    $display("operations during the init sweep");
+    apply_reset(2);
+    refused = 0;
+    for (int step = 0; model_init_busy(); step++) begin
+      op = table_op_e'(1 + step % (OP_COUNT - 1));
+      op_lane = LANE_W'(step);
+      #1;
+      if (ctrl.op_refuse === 1'b1 && ctrl.op_accept === 1'b0) refused++;
+      tick();
+    end
+    if (refused != WORDS)
+      fail($sformatf("%0d of %0d operations refused in the sweep", refused, WORDS));
+    expect_state(SPARE_FREE, SOURCE_NONE, "after operations in the sweep");
+    do_op(TABLE_OP_CLAIM);
+    expect_state(SPARE_HOST, SOURCE_HOST, "claim after the sweep");
+    to_free();
   endtask
 
   // revert twice restores the newer table
@@ -994,8 +1089,8 @@ module tb_ost_tables;
     end
     agents_off();
     build_sequential = 0;
-    do_op(TABLE_OP_BUILD_DONE);
     do_op(TABLE_OP_ARM_BUILD);
+    expect_state(SPARE_ARMED, SOURCE_BUILD, "arm from BUILD");
     commit_now();
   endtask
 
@@ -1096,8 +1191,7 @@ module tb_ost_tables;
     #1;
 
     test_sweep_access();
-    apply_reset(2);
-    wait_sweep();
+    test_sweep_ops();
     test_op_matrix();
     test_meetings();
     test_revert();
@@ -1115,6 +1209,12 @@ module tb_ost_tables;
     if (missing != 0) fail($sformatf("%0d state and operation pairs never tried", missing));
     if (cancel_in_select == 0 || cal_reset_in_select == 0) fail("meeting cases not hit");
     if (spare_reads_in_build == 0) fail("no build read of the spare in BUILD");
+    for (int kind = 0; kind < ARM_KINDS; kind++) begin
+      if (cal_reset_armed[kind] == 0 || cancel_armed[kind] == 0) begin
+        fail($sformatf("arming kind %0d never met a calibration reset or a cancel", kind));
+      end
+    end
+    if (ops_in_sweep == 0 || claims_in_cal_reset == 0) fail("sweep or claim meeting not hit");
     $display("commits %0d, host accesses %0d, build writes %0d, cancel in selection %0d", commits,
              host_done_count, build_write_count, cancel_in_select);
     if (errors != 0) $fatal(1, "FAILED with %0d errors", errors);
