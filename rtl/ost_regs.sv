@@ -68,6 +68,7 @@ module ost_regs #(
   localparam logic [15:0] ADDR_LIM_MIN_BIN = 16'h04C;
   localparam logic [15:0] ADDR_LIM_INL = 16'h050;
   localparam logic [15:0] ADDR_LIM_CLAMP = 16'h054;
+  localparam logic [15:0] ADDR_LIM_TAIL = 16'h058;
   localparam logic [15:0] ADDR_CMD = 16'h060;
   localparam logic [15:0] ADDR_CMD_STATUS = 16'h064;
   localparam logic [15:0] ADDR_STATUS = 16'h070;
@@ -94,7 +95,7 @@ module ost_regs #(
   localparam logic [15:0] ADDR_TABLE_SEL = 16'h104;
 
   // reset values
-  localparam logic [5:0] RECORD_LOG2_RESET = 6'd20;
+  localparam logic [5:0] RECORD_LOG2_RESET = 6'd28;
   localparam logic [5:0] RECORD_LOG2_MIN = 6'd10;
   localparam logic [5:0] RECORD_LOG2_MAX = 6'd32;
   localparam logic [31:0] ACK_TIMEOUT_RESET = 32'h0100_0000;
@@ -104,6 +105,7 @@ module ost_regs #(
   localparam logic [BIN_W-1:0] LIM_MIN_BIN_RESET = BIN_W'(1);
   localparam logic [ENTRY_W-1:0] LIM_INL_RESET = 16'h0080;
   localparam logic [ENTRY_W-1:0] LIM_CLAMP_RESET = 16'h0004;
+  localparam logic [LIMIT_W-1:0] LIM_TAIL_RESET = 16'h0040;
 
   typedef enum logic [1:0] {
     KIND_NONE,
@@ -130,6 +132,7 @@ module ost_regs #(
     TARGET_LIM_MIN_BIN,
     TARGET_LIM_INL,
     TARGET_LIM_CLAMP,
+    TARGET_LIM_TAIL,
     TARGET_CMD,
     TARGET_IRQ_STATUS,
     TARGET_IRQ_ENABLE,
@@ -182,6 +185,7 @@ module ost_regs #(
   logic [BIN_W-1:0] limit_min_bin_q;
   logic [ENTRY_W-1:0] limit_inl_q;
   logic [ENTRY_W-1:0] limit_clamp_q;
+  logic [LIMIT_W-1:0] limit_tail_q;
   command_status_e command_status_q;
   logic command_refused_q;
   logic [EVENT_W-1:0] irq_status_q;
@@ -232,6 +236,7 @@ module ost_regs #(
   logic [BIN_W-1:0] limit_min_bin_value;
   logic [ENTRY_W-1:0] limit_inl_value;
   logic [ENTRY_W-1:0] limit_clamp_value;
+  logic [LIMIT_W-1:0] limit_tail_value;
   logic [EVENT_W-1:0] irq_enable_value;
   logic hist_select_value;
   logic [4:0] table_select_value;
@@ -291,6 +296,7 @@ module ost_regs #(
         ADDR_LIM_MIN_BIN: target_d = TARGET_LIM_MIN_BIN;
         ADDR_LIM_INL: target_d = TARGET_LIM_INL;
         ADDR_LIM_CLAMP: target_d = TARGET_LIM_CLAMP;
+        ADDR_LIM_TAIL: target_d = TARGET_LIM_TAIL;
         ADDR_CMD: target_d = TARGET_CMD;
         ADDR_IRQ_STATUS: target_d = TARGET_IRQ_STATUS;
         ADDR_IRQ_ENABLE: target_d = TARGET_IRQ_ENABLE;
@@ -375,6 +381,7 @@ module ost_regs #(
   assign limit_min_bin_value = BIN_W'(merge(32'(limit_min_bin_q), pwdata, pstrb));
   assign limit_inl_value = ENTRY_W'(merge(32'(limit_inl_q), pwdata, pstrb));
   assign limit_clamp_value = ENTRY_W'(merge(32'(limit_clamp_q), pwdata, pstrb));
+  assign limit_tail_value = LIMIT_W'(merge(32'(limit_tail_q), pwdata, pstrb));
   assign irq_enable_value = EVENT_W'(merge(32'(irq_enable_q), pwdata, pstrb));
   assign hist_select_value = 1'(merge(32'(hist_select_q), pwdata, pstrb));
   assign table_select_value = 5'(merge(32'(table_select_q), pwdata, pstrb));
@@ -428,6 +435,7 @@ module ost_regs #(
       limit_min_bin_q <= LIM_MIN_BIN_RESET;
       limit_inl_q <= LIM_INL_RESET;
       limit_clamp_q <= LIM_CLAMP_RESET;
+      limit_tail_q <= LIM_TAIL_RESET;
       irq_enable_q <= '0;
       hist_select_q <= 1'b0;
       table_select_q <= '0;
@@ -457,6 +465,7 @@ module ost_regs #(
         TARGET_LIM_MIN_BIN: limit_min_bin_q <= limit_min_bin_value;
         TARGET_LIM_INL: limit_inl_q <= limit_inl_value;
         TARGET_LIM_CLAMP: limit_clamp_q <= limit_clamp_value;
+        TARGET_LIM_TAIL: limit_tail_q <= limit_tail_value;
         TARGET_IRQ_ENABLE: irq_enable_q <= irq_enable_value;
         TARGET_HIST_SEL: hist_select_q <= hist_select_value;
         TARGET_TABLE_SEL: table_select_q <= TABLE_W'(table_select_value);
@@ -592,6 +601,7 @@ module ost_regs #(
     cfg.limit_min_bin = limit_min_bin_q;
     cfg.limit_inl = limit_inl_q;
     cfg.limit_clamp = limit_clamp_q;
+    cfg.limit_tail = limit_tail_q;
   end
 
   // read words
@@ -655,6 +665,7 @@ module ost_regs #(
       ADDR_LIM_MIN_BIN: read_value = 32'(limit_min_bin_q);
       ADDR_LIM_INL: read_value = 32'(limit_inl_q);
       ADDR_LIM_CLAMP: read_value = 32'(limit_clamp_q);
+      ADDR_LIM_TAIL: read_value = 32'(limit_tail_q);
       ADDR_CMD: read_value = '0;
       ADDR_CMD_STATUS: begin
         read_value[3:0] = status_update ? status_code : command_status_q;

@@ -80,6 +80,7 @@ module ost_seq #(
   logic host_table_command;
   logic host_lane_legal;
   logic host_touch;
+  logic init_busy;
   logic spare_free_for_record;
 
   // lane search
@@ -130,6 +131,7 @@ module ost_seq #(
 
   assign host_table_command = host_op != TABLE_OP_NONE;
   assign host_lane_legal = !command.commit || 32'(command.lane) < LANES;
+  assign init_busy = table_ctrl.init_busy || hist_ctrl.init_busy;
 
   // scheduler operations win the port over host commands
   always_comb begin
@@ -142,8 +144,8 @@ module ost_seq #(
           end
         end
         STEP_SOLVE: begin
-          if (build_ctrl.done && !pulse_q) begin
-            schedule_op = build_ctrl.result == RESULT_OK ? TABLE_OP_BUILD_DONE : TABLE_OP_BUILD_FAIL;
+          if (build_ctrl.done && !pulse_q && build_ctrl.result != RESULT_OK) begin
+            schedule_op = TABLE_OP_BUILD_FAIL;
           end
         end
         STEP_ARM: schedule_op = TABLE_OP_ARM_BUILD;
@@ -155,7 +157,7 @@ module ost_seq #(
   always_comb begin
     table_ctrl.op = schedule_op;
     table_ctrl.op_lane = lane_q;
-    if (schedule_op == TABLE_OP_NONE && host_table_command && host_lane_legal) begin
+    if (schedule_op == TABLE_OP_NONE && host_table_command && host_lane_legal && !init_busy) begin
       table_ctrl.op = host_op;
       table_ctrl.op_lane = command.commit ? command.lane[LANE_W-1:0] : lane_q;
     end
@@ -170,20 +172,22 @@ module ost_seq #(
     command_code = COMMAND_OK;
     if (host_table_command) begin
       command_done = 1'b1;
-      if (schedule_op != TABLE_OP_NONE) begin
+      if (schedule_op != TABLE_OP_NONE || init_busy) begin
         command_code = COMMAND_BUSY;
       end else if (!host_lane_legal || !table_ctrl.op_accept) begin
         command_code = COMMAND_NOT_ALLOWED;
       end
     end else if (command.curve_clear) begin
       command_done = 1'b1;
-      if (round_q) begin
+      if (init_busy) begin
+        command_code = COMMAND_BUSY;
+      end else if (round_q) begin
         command_code = COMMAND_NOT_ALLOWED;
       end
     end
   end
 
-  assign build_ctrl.curve_clear = command.curve_clear && !round_q;
+  assign build_ctrl.curve_clear = command.curve_clear && !round_q && !init_busy;
 
   // host activity that spoils a record
   assign host_touch = table_ctrl.host_write ||
@@ -192,9 +196,9 @@ module ost_seq #(
         host_op == TABLE_OP_REVERT || host_op == TABLE_OP_CANCEL));
 
   // a host operation in the same cycle may arm a commit or take the spare, so the record waits
-  assign spare_free_for_record = !table_ctrl.armed && table_ctrl.spare_state != SPARE_HOST &&
-      !table_ctrl.init_busy && !hist_ctrl.init_busy && !host_table_command &&
-      !table_ctrl.host_write;
+  assign spare_free_for_record = !table_ctrl.armed &&
+      (table_ctrl.spare_state == SPARE_FREE || table_ctrl.spare_state == SPARE_PREVIOUS) &&
+      !init_busy && !host_table_command && !table_ctrl.host_write;
 
   // calibration end
   always_comb begin
@@ -217,9 +221,6 @@ module ost_seq #(
         if (schedule_op == TABLE_OP_BUILD_FAIL) begin
           finish = 1'b1;
           finish_result = build_ctrl.result;
-        end else if (schedule_op == TABLE_OP_BUILD_DONE && !table_ctrl.op_accept) begin
-          finish = 1'b1;
-          finish_result = RESULT_SPARE_BUSY;
         end
       end
       STEP_ARM: begin
@@ -262,8 +263,9 @@ module ost_seq #(
           end
         end
       end
+      // a clear left running by a calibration reset is never restarted
       STEP_PREPARE: begin
-        if (spare_free_for_record) begin
+        if (spare_free_for_record && !hist_ctrl.clear_busy) begin
           step_d = STEP_CLEAR;
         end
       end
@@ -289,7 +291,7 @@ module ost_seq #(
         end
       end
       STEP_SOLVE: begin
-        if (schedule_op == TABLE_OP_BUILD_DONE && !finish) begin
+        if (build_ctrl.done && !pulse_q && build_ctrl.result == RESULT_OK) begin
           step_d = STEP_ARM;
         end
       end

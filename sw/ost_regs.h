@@ -23,6 +23,7 @@
 #define OST_LIM_MIN_BIN        0x04Cu
 #define OST_LIM_INL            0x050u
 #define OST_LIM_CLAMP          0x054u
+#define OST_LIM_TAIL           0x058u
 #define OST_CMD                0x060u
 #define OST_CMD_STATUS         0x064u
 #define OST_STATUS             0x070u
@@ -59,7 +60,7 @@
 /* reset values */
 #define OST_ID_VALUE                 0x4F535443u
 #define OST_LANE_MASK_RESET          0xFFFFu
-#define OST_RECORD_LOG2_RESET        20u
+#define OST_RECORD_LOG2_RESET        28u
 #define OST_LFSR_SEED_RESET          0xACE1u
 #define OST_ORDER_PENDING0_RESET     0x76543210u
 #define OST_ORDER_PENDING1_RESET     0xFEDCBA98u
@@ -70,6 +71,7 @@
 #define OST_LIM_MIN_BIN_RESET        1u
 #define OST_LIM_INL_RESET            0x0080u
 #define OST_LIM_CLAMP_RESET          0x0004u
+#define OST_LIM_TAIL_RESET           0x0040u
 
 /* PARAMS */
 #define OST_PARAMS_LANES_SHIFT       0u

@@ -4,6 +4,8 @@ module ost_seq_checker #(
     input logic clk,
     input logic rst_n,
     input logic [5:0] host_commands,
+    input logic cal_reset,
+    input logic init_busy,
     input ost_pkg::seq_state_e state,
     input logic busy,
     input logic command_done,
@@ -18,9 +20,13 @@ module ost_seq_checker #(
     input logic [$clog2(LANES)-1:0] lane,
     input logic record_open,
     input logic clear,
+    input logic clear_busy,
     input logic stats_start,
     input logic match_start,
-    input logic build_start
+    input logic build_start,
+    input logic build_done,
+    input ost_pkg::result_e build_result,
+    input logic curve_clear
 );
 
   import ost_pkg::*;
@@ -29,8 +35,8 @@ module ost_seq_checker #(
   logic schedule_op;
 
   assign host_table_command = |host_commands;
-  assign schedule_op = op == TABLE_OP_BUILD_CLAIM || op == TABLE_OP_BUILD_DONE ||
-      op == TABLE_OP_BUILD_FAIL || op == TABLE_OP_ARM_BUILD;
+  assign schedule_op = op == TABLE_OP_BUILD_CLAIM || op == TABLE_OP_BUILD_FAIL ||
+      op == TABLE_OP_ARM_BUILD;
 
   // state
   state_legal :
@@ -60,17 +66,47 @@ module ost_seq_checker #(
 
   busy_only_with_schedule_op :
   assert property (@(posedge clk) disable iff (!rst_n)
-      command_done && command_code == COMMAND_BUSY |-> schedule_op);
+      command_done && command_code == COMMAND_BUSY |-> schedule_op || init_busy);
 
-  // a record opens only with no commit armed and the spare out of the host's hands
+  // init sweep
+  nothing_during_init :
+  assert property (@(posedge clk) disable iff (!rst_n) init_busy |-> op == TABLE_OP_NONE && !curve_clear);
+
+  busy_during_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_busy && command_done |-> command_code == COMMAND_BUSY);
+
+  // the calibration reset wins over every scheduler operation, the claim included
+  reset_takes_no_operation :
+  assert property (@(posedge clk) disable iff (!rst_n) cal_reset |-> !schedule_op);
+
+  // a finished build is armed straight from BUILD in the next cycle
+  no_build_done :
+  assert property (@(posedge clk) disable iff (!rst_n) op != TABLE_OP_BUILD_DONE);
+
+  arm_after_build :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == SEQ_SOLVE && !build_start && build_done && build_result == RESULT_OK && !cal_reset
+      |=> cal_reset || op == TABLE_OP_ARM_BUILD);
+
+  arm_only_after_build :
+  assert property (@(posedge clk) disable iff (!rst_n) op == TABLE_OP_ARM_BUILD |-> $past(
+      build_done && build_result == RESULT_OK
+  ));
+
+  arm_from_build :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op == TABLE_OP_ARM_BUILD |-> spare_state == SPARE_BUILD);
+
+  // a record opens only with no commit armed and the spare in FREE or PREVIOUS
   record_without_armed_commit :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(record_open) |-> !armed);
 
-  record_without_host_spare :
+  record_with_spare_free :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       record_open
   ) |-> $past(
-      spare_state != SPARE_HOST && !armed
+      (spare_state == SPARE_FREE || spare_state == SPARE_PREVIOUS) && !armed
   ));
 
   // the commit waited for is the build result of the target
@@ -85,6 +121,13 @@ module ost_seq_checker #(
   // one-cycle starts
   clear_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) clear |=> !clear);
+
+  // a running clear is never restarted, so it always runs to its end
+  clear_not_restarted :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |-> !clear_busy);
+
+  record_after_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(record_open) |-> !clear_busy);
 
   stats_start_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) stats_start |=> !stats_start);
@@ -110,6 +153,8 @@ bind ost_seq ost_seq_checker #(
       command.release_spare,
       command.discard
     }),
+    .cal_reset(command.cal_reset),
+    .init_busy(table_ctrl.init_busy || hist_ctrl.init_busy),
     .state(state),
     .busy(busy),
     .command_done(command_done),
@@ -124,7 +169,11 @@ bind ost_seq ost_seq_checker #(
     .lane(lane),
     .record_open(hist_ctrl.record_open),
     .clear(hist_ctrl.clear),
+    .clear_busy(hist_ctrl.clear_busy),
     .stats_start(solve_ctrl.stats_start),
     .match_start(solve_ctrl.match_start),
-    .build_start(build_ctrl.start)
+    .build_start(build_ctrl.start),
+    .build_done(build_ctrl.done),
+    .build_result(build_ctrl.result),
+    .curve_clear(build_ctrl.curve_clear)
 );

@@ -10,7 +10,7 @@ module tb_ost_regs;
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned TABLE_W = $clog2(TABLES);
   localparam int unsigned ADDR_W = CODE_W - 1;
-  localparam int unsigned INIT_LENGTH = 40;
+  localparam int unsigned INIT_LENGTH = 120;
   localparam int unsigned CLEAR_LENGTH = 20;
   localparam int unsigned WAIT_LIMIT = 200;
   localparam int unsigned RANDOM_ACCESSES = 3000;
@@ -174,9 +174,9 @@ module tb_ost_regs;
     case (table_ctrl.op)
       TABLE_OP_BUILD_CLAIM:
       op_allowed = spare_state_q == SPARE_FREE || spare_state_q == SPARE_PREVIOUS;
-      TABLE_OP_BUILD_DONE, TABLE_OP_BUILD_FAIL: op_allowed = spare_state_q == SPARE_BUILD;
+      TABLE_OP_BUILD_FAIL: op_allowed = spare_state_q == SPARE_BUILD;
       TABLE_OP_ARM_BUILD:
-      op_allowed = spare_state_q == SPARE_READY && spare_source_q == SOURCE_BUILD && !armed_q;
+      op_allowed = spare_state_q == SPARE_BUILD && spare_source_q == SOURCE_BUILD && !armed_q;
       TABLE_OP_HOST_COMMIT:
       op_allowed = !armed_q && (spare_state_q == SPARE_HOST ||
                                 (spare_state_q == SPARE_READY && spare_lane_q == table_ctrl.op_lane));
@@ -298,7 +298,6 @@ module tb_ost_regs;
             spare_source_q <= SOURCE_BUILD;
             spare_lane_q   <= table_ctrl.op_lane;
           end
-          TABLE_OP_BUILD_DONE: spare_state_q <= SPARE_READY;
           TABLE_OP_BUILD_FAIL: begin
             build_fails++;
             spare_state_q  <= SPARE_FREE;
@@ -398,11 +397,11 @@ module tb_ost_regs;
       if (hist_ctrl.clear) begin
         clears++;
         clear_count_q <= CLEAR_LENGTH;
+        if (clear_count_q != 0) begin
+          fail("clear restarted before its end");
+        end
       end else if (clear_count_q != 0) begin
         clear_count_q <= clear_count_q - 1;
-      end
-      if (hist_ctrl.cal_reset) begin
-        clear_count_q <= 0;
       end
       if (hist_ctrl.record_open && record_count_q == 0) begin
         records++;
@@ -437,6 +436,7 @@ module tb_ost_regs;
   logic [CODE_W-1:0] span_low_q;
   logic [CODE_W-1:0] span_high_q;
   int unsigned build_latency;
+  int unsigned stats_latency;
 
   assign solve_ctrl.stats_done = stats_done_q;
   assign solve_ctrl.stats_result = stats_done_q ? stats_plan[u_seq.lane] : RESULT_OK;
@@ -462,7 +462,7 @@ module tb_ost_regs;
       stats_done_q <= 1'b0;
       build_done_q <= 1'b0;
       if (solve_ctrl.stats_start) begin
-        stats_wait_q <= $urandom_range(3, 12);
+        stats_wait_q <= stats_latency != 0 ? stats_latency : $urandom_range(3, 12);
         span_low_q   <= CODE_W'($urandom_range(1, 100));
         span_high_q  <= CODE_W'($urandom_range(3000, 4000));
       end else if (stats_wait_q == 1) begin
@@ -497,6 +497,31 @@ module tb_ost_regs;
       if (solve_ctrl.cal_reset) begin
         stats_wait_q <= 0;
         build_wait_q <= 0;
+      end
+    end
+  end
+
+  // a good build is armed in the next cycle, straight from BUILD
+  logic arm_due_q;
+  int unsigned arms;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arm_due_q <= 1'b0;
+    end else begin
+      arm_due_q <= build_done_q && build_ctrl.result == RESULT_OK && !table_ctrl.cal_reset;
+      if (table_ctrl.op == TABLE_OP_BUILD_DONE) begin
+        fail("BUILD_DONE issued");
+      end
+      if ((table_ctrl.op == TABLE_OP_ARM_BUILD) != (arm_due_q && !table_ctrl.cal_reset)) begin
+        fail($sformatf(
+             "operation %s where the arming is %0sdue",
+             table_ctrl.op.name(),
+             arm_due_q && !table_ctrl.cal_reset ? "" : "not "
+             ));
+      end
+      if (table_ctrl.op == TABLE_OP_ARM_BUILD) begin
+        arms++;
       end
     end
   end
@@ -709,7 +734,7 @@ module tb_ost_regs;
     fields = {};
     add_field(16'h008, 32'h0000_0114, 32'h0);
     add_field(16'h00C, 32'h0000_FFFF, 32'hFFFF);
-    add_field(16'h010, 32'h0000_003F, 32'd20);
+    add_field(16'h010, 32'h0000_003F, 32'd28);
     add_field(16'h014, 32'h0000_FFFF, 32'hACE1);
     add_field(16'h018, 32'hFFFF_FFFF, 32'h7654_3210);
     add_field(16'h01C, 32'hFFFF_FFFF, 32'hFEDC_BA98);
@@ -722,6 +747,7 @@ module tb_ost_regs;
     add_field(16'h04C, 32'hFFFF_FFFF, 32'h1);
     add_field(16'h050, 32'h0000_FFFF, 32'h0080);
     add_field(16'h054, 32'h0000_FFFF, 32'h0004);
+    add_field(16'h058, 32'h0000_FFFF, 32'h0040);
     add_field(16'h0F4, 32'h0000_003F, 32'h0);
     add_field(16'h100, 32'h0000_0001, 32'h0);
     add_field(16'h104, 32'h0000_001F, 32'h0);
@@ -774,6 +800,7 @@ module tb_ost_regs;
     expect_equal("cfg.limit_min_bin", cfg.limit_min_bin, model[16'h04C]);
     expect_equal("cfg.limit_inl", cfg.limit_inl, model[16'h050]);
     expect_equal("cfg.limit_clamp", cfg.limit_clamp, model[16'h054]);
+    expect_equal("cfg.limit_tail", cfg.limit_tail, model[16'h058]);
     for (int slot = 0; slot < LANES; slot++) begin
       expect_equal($sformatf("order_pending[%0d]", slot), ingress_ctrl.order_pending[slot],
                    model[slot<8?16'h018 : 16'h01C][4*(slot%8)+:4]);
@@ -781,6 +808,36 @@ module tb_ost_regs;
   endtask
 
   // tests
+  task automatic test_init_commands();
+    int unsigned clears_before;
+    clears_before = curve_clears;
+    for (int bit_index = 1; bit_index < 8; bit_index++) begin
+      write_register(16'h060, 32'h0100 | (32'h1 << bit_index));
+      check_register(16'h064, {23'b0, 1'b1, 4'b0, 4'(COMMAND_BUSY)});
+    end
+    expect_equal("spare after commands in the sweep", spare_state_q, SPARE_FREE);
+    expect_equal("armed after commands in the sweep", armed_q, 0);
+    expect_equal("curve clears in the sweep", curve_clears, clears_before);
+
+    // several command bits are still MULTIPLE
+    write_register(16'h060, 32'h6);
+    check_register(16'h064, {23'b0, 1'b1, 4'b0, 4'(COMMAND_MULTIPLE)});
+
+    // ORDER_APPLY is served
+    write_register(16'h018, 32'h7654_3201);
+    write_register(16'h060, 32'h1);
+    check_register(16'h064, 32'h0);
+    check_register(16'h020, 32'h7654_3201);
+    write_register(16'h018, 32'h7654_3210);
+    write_register(16'h060, 32'h1);
+    check_register(16'h064, 32'h0);
+    check_register(16'h020, 32'h7654_3210);
+    if (!init_q) begin
+      fail("the sweep ended before the commands were tried");
+    end
+    write_register(16'h0F0, 32'h3F);
+  endtask
+
   task automatic test_reset_values();
     logic [31:0] data;
     check_register(16'h000, 32'h4F53_5443);
@@ -859,7 +916,6 @@ module tb_ost_regs;
     logic [15:0] unknown[] = '{
         16'h034,
         16'h03C,
-        16'h058,
         16'h05C,
         16'h068,
         16'h06C,
@@ -1088,9 +1144,11 @@ module tb_ost_regs;
     logic [31:0] data;
     int unsigned commits_before;
     int unsigned rounds_before;
+    int unsigned arms_before;
     plan(RESULT_OK, RESULT_OK);
     select_enable  = 1'b1;
     commits_before = commits;
+    arms_before    = arms;
     rounds_before  = round_events;
     write_register(16'h0F0, 32'h3F);
     write_register(16'h0F4, 32'h25);
@@ -1107,6 +1165,7 @@ module tb_ost_regs;
     wait_idle();
     expect_outcomes('{'{1, RESULT_OK}, '{2, RESULT_OK}, '{4, RESULT_OK}});
     expect_equal("commits", commits - commits_before, 3);
+    expect_equal("arms", arms - arms_before, 3);
     expect_equal("rounds", round_events - rounds_before, 1);
     check_register(16'h0F0, 32'h25, 32'h27);
     if (!irq) begin
@@ -1215,18 +1274,53 @@ module tb_ost_regs;
     check_register(16'h064, 32'h0);
     wait_cycles(2);
     expect_equal("spare after cancel", spare_state_q, SPARE_READY);
-    // lane 8 finds the spare READY and cannot claim it
-    wait_idle();
-    expect_outcomes('{'{7, RESULT_CANCELLED}, '{8, RESULT_SPARE_BUSY}});
-    // a host commit from READY needs the matching lane
+    expect_outcomes('{'{7, RESULT_CANCELLED}});
+
+    // lane 8 holds back its record while the cancelled result waits in READY
+    claims  = 0;
+    records = 0;
+    wait_cycles(80);
+    read_register(16'h070, data);
+    expect_equal("state with the spare READY", data[3:0], SEQ_CLEAR);
+    expect_equal("records with the spare READY", records, 0);
+    expect_equal("claims with the spare READY", claims, 0);
+
+    // a host commit from READY needs the matching lane, and it frees the record
     write_register(16'h060, 32'h0602);
     check_register(16'h064, {23'b0, 1'b1, 4'b0, 4'd1});
+    expect_equal("spare after a commit to another lane", spare_state_q, SPARE_READY);
+    wait_cycles(20);
+    expect_equal("records after a refused commit", records, 0);
+    write_register(16'h060, 32'h0702);
+    check_register(16'h064, 32'h0);
+    expect_equal("armed after a host commit from READY", armed_q, 1);
+    select_enable = 1'b1;
+    wait_idle();
+    expect_outcomes('{'{8, RESULT_OK}});
+    expect_equal("records after the host commit", records, 1);
+    expect_equal("spare lane after the round", spare_lane_q, 8);
+
+    // a discard frees it the same way
+    select_enable = 1'b0;
+    write_register(16'h00C, 32'h0600);
+    write_register(16'h008, 32'h1);
+    wait_state(SEQ_WAIT_COMMIT);
+    wait_cycles(3);
+    write_register(16'h060, 32'h8);
+    check_register(16'h064, 32'h0);
+    expect_outcomes('{'{9, RESULT_CANCELLED}});
+    records = 0;
+    wait_cycles(60);
+    expect_equal("records before the discard", records, 0);
     write_register(16'h060, 32'h40);
     check_register(16'h064, 32'h0);
     expect_equal("spare after discard", spare_state_q, SPARE_FREE);
     select_enable = 1'b1;
+    wait_idle();
+    expect_outcomes('{'{10, RESULT_OK}});
+    expect_equal("records after the discard", records, 1);
     read_register(16'h070, data);
-    expect_equal("RESULT after the round", data[11:8], RESULT_SPARE_BUSY);
+    expect_equal("RESULT after the round", data[11:8], RESULT_OK);
   endtask
 
   task automatic test_cal_reset();
@@ -1279,6 +1373,83 @@ module tb_ost_regs;
     check_register(16'h070, {20'b0, 4'(RESULT_OK), 8'h80}, 32'h8000_0FFF);
     select_with_reset = 1'b0;
     select_enable = 1'b1;
+  endtask
+
+  // calibration reset around the claim cycle, with the spare in PREVIOUS
+  int unsigned claim_resets;
+
+  always @(posedge clk) begin
+    if (rst_n && seq_state == SEQ_CLAIM && command.cal_reset) begin
+      claim_resets++;
+      if (table_ctrl.op != TABLE_OP_NONE) begin
+        fail($sformatf("operation %s in the calibration reset cycle", table_ctrl.op.name()));
+      end
+    end
+  end
+
+  task automatic test_reset_at_claim();
+    int unsigned resets_before;
+    int unsigned spare_before;
+    int unsigned claimed_passes;
+    plan(RESULT_OK, RESULT_OK);
+    stats_latency  = 6;
+    resets_before  = claim_resets;
+    claimed_passes = 0;
+    write_register(16'h00C, 32'h0020);
+    // the command cycle moves from the statistics pass across the claim into the solve
+    for (int delay = 2; delay < 8; delay++) begin
+      expect_equal("spare before the pass", spare_state_q, SPARE_PREVIOUS);
+      spare_before = spare_table_q;
+      claims = 0;
+      write_register(16'h008, 32'h1);
+      do @(negedge clk); while (!solve_ctrl.stats_start);
+      repeat (delay) @(negedge clk);
+      write_register(16'h008, 32'h8);
+      wait_cycles(2);
+      expect_outcomes('{'{5, RESULT_RESET_ABORT}});
+      if (claims == 0) begin
+        expect_equal("spare after a reset before the claim", spare_state_q, SPARE_PREVIOUS);
+        expect_equal("spare table after a reset before the claim", spare_table_q, spare_before);
+      end else begin
+        // the claim went through, so the reset found a build result and freed it
+        claimed_passes++;
+        expect_equal("spare after a reset past the claim", spare_state_q, SPARE_FREE);
+        plan(RESULT_OK, RESULT_OK);
+        write_register(16'h008, 32'h1);
+        wait_idle();
+        expect_outcomes('{'{5, RESULT_OK}});
+      end
+    end
+    expect_equal("calibration resets in the claim cycle", claim_resets - resets_before, 1);
+    if (claimed_passes == 0) begin
+      fail("no calibration reset came after the claim");
+    end
+    stats_latency = 0;
+  endtask
+
+  // a calibration reset during a clear lets the clear run to its end
+  task automatic test_reset_in_clear();
+    logic [31:0] data;
+    int unsigned clears_before;
+    int unsigned records_before;
+    plan(RESULT_OK, RESULT_OK);
+    clears_before  = clears;
+    records_before = records;
+    write_register(16'h00C, 32'h0040);
+    write_register(16'h008, 32'h1);
+    do @(negedge clk); while (!hist_ctrl.clear);
+    write_register(16'h008, 32'h8);
+    expect_equal("clear running after the calibration reset", hist_ctrl.clear_busy, 1);
+    write_register(16'h008, 32'h1);
+    wait_cycles(2);
+    expect_equal("clear running at the restart", hist_ctrl.clear_busy, 1);
+    expect_equal("clears while the first one runs", clears - clears_before, 1);
+    read_register(16'h070, data);
+    expect_equal("state while the first clear runs", data[3:0], SEQ_CLEAR);
+    wait_idle();
+    expect_outcomes('{'{6, RESULT_RESET_ABORT}, '{6, RESULT_OK}});
+    expect_equal("clears", clears - clears_before, 2);
+    expect_equal("records", records - records_before, 1);
   endtask
 
   task automatic test_continuous();
@@ -1369,6 +1540,7 @@ module tb_ost_regs;
     psel = 1'b0;
     penable = 1'b0;
     rst_n = 1'b1;
+    test_init_commands();
 
     // a window access during the sweep waits for it
     begin
@@ -1401,6 +1573,8 @@ module tb_ost_regs;
     test_spare_busy();
     test_cancel();
     test_cal_reset();
+    test_reset_at_claim();
+    test_reset_in_clear();
     test_continuous();
     test_busy();
 
