@@ -143,6 +143,8 @@ Scheduler
 
 ost_seq runs each calibration: CLEAR (2,048 cycles), ACCUMULATE until ost_hist reports 2^L eligible
 words, STATS, CLAIM (one cycle), SOLVE (matching and build), and WAIT_COMMIT until the armed commit
-completes. It starts a record only when no commit is armed and the spare is not in HOST, and refuses
-with SPARE_BUSY when the claim fails or the host touched the spare during the record. Host commands
+completes. It starts a record only when no commit is armed and the spare is in FREE or PREVIOUS,
+and refuses with SPARE_BUSY when the claim fails or the host touched the spare during the record. A
+finished build is armed straight from BUILD in the next cycle, so the spare never waits in READY for
+the scheduler. Host commands
 other than ORDER_APPLY pass through it to ost_tables, one a cycle, with the claim taking priority.

@@ -1,7 +1,6 @@
 // scheduler to ost_tables: spare ownership, arming and host commands, with the spare's state back
 interface ost_table_ctrl_if #(
-    parameter int unsigned LANES  = ost_pkg::LANES,
-    parameter int unsigned TABLES = LANES + 1
+    parameter int unsigned LANES = ost_pkg::LANES
 ) ();
   localparam int unsigned LANE_W = $clog2(LANES);
 

@@ -77,10 +77,7 @@ module ost_top #(
       .TABLES(TABLES),
       .ADDR_W(CODE_W - 1)
   ) table_build ();
-  ost_table_ctrl_if #(
-      .LANES (LANES),
-      .TABLES(TABLES)
-  ) table_ctrl ();
+  ost_table_ctrl_if #(.LANES(LANES)) table_ctrl ();
   ost_ingress_ctrl_if #(.LANES(LANES)) ingress_ctrl ();
   ost_hist_ctrl_if hist_ctrl ();
   ost_hist_read_if #(

@@ -58,10 +58,7 @@ module tb_ost_regs;
       .TABLES(TABLES),
       .ADDR_W(ADDR_W)
   ) table_host ();
-  ost_table_ctrl_if #(
-      .LANES (LANES),
-      .TABLES(TABLES)
-  ) table_ctrl ();
+  ost_table_ctrl_if #(.LANES(LANES)) table_ctrl ();
   ost_ingress_ctrl_if #(.LANES(LANES)) ingress_ctrl ();
   ost_hist_ctrl_if hist_ctrl ();
   ost_hist_host_if #(

@@ -81,10 +81,7 @@ module ost_tables_lint #(
       .TABLES(TABLES),
       .ADDR_W(CODE_W - 1)
   ) build_bus ();
-  ost_table_ctrl_if #(
-      .LANES (LANES),
-      .TABLES(TABLES)
-  ) ctrl_bus ();
+  ost_table_ctrl_if #(.LANES(LANES)) ctrl_bus ();
 
   assign table_of_lane = map_bus.table_of_lane;
   assign lane_of_table = map_bus.lane_of_table;

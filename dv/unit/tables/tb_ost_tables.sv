@@ -44,10 +44,7 @@ module tb_ost_tables;
       .TABLES(TABLES),
       .ADDR_W(ADDR_W)
   ) build ();
-  ost_table_ctrl_if #(
-      .LANES (LANES),
-      .TABLES(TABLES)
-  ) ctrl ();
+  ost_table_ctrl_if #(.LANES(LANES)) ctrl ();
 
   ost_tables #(
       .LANES (LANES),
