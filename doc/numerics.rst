@@ -66,8 +66,8 @@ and has h_r(j) > 0. The fraction of bin j below the centre is::
 
 The divisor h_r(j) fits 32 bits and num < 2 h_r(j), so f < 2^20 and the division is exact with no
 shift of its operands. The matched position on the reference scale is j - 1/2 + f / 2^20.
-The search for j never passes bin 4095, so histograms whose
-sums disagree cannot stall it.
+The search for j never passes bin 4095, so histograms whose sums disagree cannot stall it. If
+2 C_r(4095) <= D(k), which only such histograms give, f = 2^20 - 1.
 
 Common curve
 ------------

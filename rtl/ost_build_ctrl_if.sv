@@ -1,6 +1,6 @@
 // scheduler to ost_build
 interface ost_build_ctrl_if #(
-    parameter int unsigned LANES = ost_pkg::LANES,
+    parameter int unsigned LANES  = ost_pkg::LANES,
     parameter int unsigned CODE_W = ost_pkg::CODE_W
 ) ();
   localparam int unsigned TABLE_W = $clog2(LANES + 1);

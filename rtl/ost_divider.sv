@@ -7,7 +7,7 @@ module ost_divider #(
     input logic rst_n,
     input logic abort,
     input logic in_valid,
-    input logic [DIVISOR_W-1:0] dividend,
+    input logic [DIVISOR_W:0] dividend,
     input logic [DIVISOR_W-1:0] divisor,
     input logic [TAG_W-1:0] in_tag,
     output logic out_valid,
@@ -15,16 +15,16 @@ module ost_divider #(
     output logic [TAG_W-1:0] out_tag
 );
 
-  // one restoring stage per quotient bit, the integer bit first
-  localparam int unsigned STAGES = FRACTION_W + 1;
-  localparam int unsigned QUOTIENT_W = FRACTION_W + 1;
+  // one restoring stage per quotient bit; the dividend must be below twice the divisor
+  localparam int unsigned STAGES = FRACTION_W;
   localparam int unsigned LOW_W = DIVISOR_W / 2;
   localparam int unsigned HIGH_W = DIVISOR_W + 2 - LOW_W;
 
   logic [STAGES:0] stage_valid;
+  logic [DIVISOR_W:0] stage_dividend;
   logic [DIVISOR_W-1:0] stage_remainder[STAGES+1];
   logic [DIVISOR_W-1:0] stage_divisor[STAGES+1];
-  logic [QUOTIENT_W-1:0] stage_quotient[STAGES+1];
+  logic [FRACTION_W-1:0] stage_quotient[STAGES+1];
   logic [TAG_W-1:0] stage_tag[STAGES+1];
 
   always_ff @(posedge clk) begin
@@ -39,11 +39,13 @@ module ost_divider #(
 
   // operand register
   always_ff @(posedge clk) begin
-    stage_remainder[0] <= dividend;
+    stage_dividend <= dividend;
     stage_divisor[0] <= divisor;
     stage_quotient[0] <= '0;
     stage_tag[0] <= in_tag;
   end
+
+  assign stage_remainder[0] = '0;
 
   for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
     logic [DIVISOR_W:0] partial;
@@ -53,9 +55,10 @@ module ost_divider #(
     logic [HIGH_W-1:0] high_borrow;
     logic quotient_bit;
 
-    if (stage == 0) begin : g_integer
-      assign partial = {1'b0, stage_remainder[stage]};
-    end else begin : g_fraction
+    // the first stage takes the whole dividend and yields the top bit of the fraction
+    if (stage == 0) begin : g_first
+      assign partial = stage_dividend;
+    end else begin : g_next
       assign partial = {stage_remainder[stage], 1'b0};
     end
 
@@ -73,19 +76,14 @@ module ost_divider #(
     always_ff @(posedge clk) begin
       stage_remainder[stage+1] <= quotient_bit ? difference[DIVISOR_W-1:0] : partial[DIVISOR_W-1:0];
       stage_divisor[stage+1] <= stage_divisor[stage];
-      stage_quotient[stage+1] <= {stage_quotient[stage][QUOTIENT_W-2:0], quotient_bit};
+      stage_quotient[stage+1] <= {stage_quotient[stage][FRACTION_W-2:0], quotient_bit};
       stage_tag[stage+1] <= stage_tag[stage];
     end
   end
 
-  // a quotient of one or more saturates to just below one
   always_ff @(posedge clk) begin
-    if (stage_quotient[STAGES][QUOTIENT_W-1]) begin
-      fraction <= '1;
-    end else begin
-      fraction <= stage_quotient[STAGES][FRACTION_W-1:0];
-    end
-    out_tag <= stage_tag[STAGES];
+    fraction <= stage_quotient[STAGES];
+    out_tag  <= stage_tag[STAGES];
   end
 
 endmodule

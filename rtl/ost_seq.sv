@@ -398,7 +398,6 @@ module ost_seq #(
   assign solve_ctrl.match_start = step_q == STEP_SOLVE && pulse_q;
   assign solve_ctrl.cal_reset = command.cal_reset;
   assign solve_ctrl.mode = mode_q;
-  assign solve_ctrl.record_log2 = record_log2_q;
   assign solve_ctrl.accepted = hist_ctrl.accepted;
   assign solve_ctrl.overrange = hist_ctrl.overrange;
 

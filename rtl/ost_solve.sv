@@ -22,7 +22,6 @@ module ost_solve
   localparam int unsigned WORD_W = 2 * BIN_W;
   localparam int unsigned SPAN_W = CODE_W + 1;
   localparam int unsigned PRODUCT_W = COUNT_W + LIMIT_W;
-  localparam int unsigned SHIFT_W = 2;
   localparam int unsigned STATS_DEPTH = 5;
   localparam int unsigned READ_DEPTH = 8;
   localparam int unsigned MIN_SPAN_W = $bits(cfg.limit_min_span);
@@ -71,7 +70,6 @@ module ost_solve
   // calibration inputs, held for the pass
   logic [COUNT_W-1:0] accepted;
   logic [COUNT_W-1:0] overrange;
-  logic [SHIFT_W-1:0] shift;
   logic [BIN_W-1:0] min_bin;
   logic [MIN_SPAN_W-1:0] min_span;
 
@@ -153,11 +151,12 @@ module ost_solve
   logic [STATS_DEPTH-1:0] stats_last;
 
   logic stats_word_pending;
+  logic limits_ready;
   logic match_target_valid;
   logic match_reference_valid;
 
   assign stats_pop = state == SOLVE_STATS && target_word_valid && reference_word_valid
-      && stats_word_pending;
+      && stats_word_pending && limits_ready;
   assign stats_last_pop = stats_pop && stats_word == '1;
   assign target_word_pop = stats_pop || match_target_pop;
   assign reference_word_pop = stats_pop || match_reference_pop;
@@ -213,35 +212,34 @@ module ost_solve
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      accepted <= '0;
+      accepted  <= '0;
       overrange <= '0;
-      shift <= '0;
-      min_bin <= '0;
-      min_span <= '0;
+      min_bin   <= '0;
+      min_span  <= '0;
     end else if (stats_begin || match_begin) begin
       accepted  <= ctrl.accepted;
       overrange <= ctrl.overrange;
       min_bin   <= cfg.limit_min_bin;
       min_span  <= cfg.limit_min_span;
-      if (ctrl.record_log2 > LOG2_W'(30 + 3)) begin
-        shift <= '1;
-      end else if (ctrl.record_log2 > LOG2_W'(30)) begin
-        shift <= SHIFT_W'(ctrl.record_log2 - LOG2_W'(30));
-      end else begin
-        shift <= '0;
-      end
     end
   end
 
   // limit products, exact, by shift and add over LIMIT_W cycles at the start of the pass
   localparam int unsigned STEP_W = $clog2(LIMIT_W + 1);
+  localparam int unsigned LIMITS = 3;
+  localparam int unsigned LIMIT_CLIP = 0;
+  localparam int unsigned LIMIT_DIST = 1;
+  localparam int unsigned LIMIT_TAIL = 2;
 
   logic [STEP_W-1:0] multiply_step;
   logic multiply_active;
-  logic [1:0][COUNT_W:0] product_high;
-  logic [1:0][LIMIT_W-1:0] product_low;
-  logic [1:0][COUNT_W:0] product_sum;
-  logic [1:0][PRODUCT_W-1:0] limit_product;
+  logic multiply_last;
+  logic [LIMITS-1:0][COUNT_W:0] product_high;
+  logic [LIMITS-1:0][LIMIT_W-1:0] product_low;
+  logic [LIMITS-1:0][COUNT_W:0] product_sum;
+  logic [LIMITS-1:0][PRODUCT_W-1:0] limit_product;
+
+  assign multiply_last = multiply_active && multiply_step == STEP_W'(LIMIT_W - 1);
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -252,13 +250,23 @@ module ost_solve
       multiply_step   <= '0;
     end else if (multiply_active) begin
       multiply_step <= multiply_step + STEP_W'(1);
-      if (multiply_step == STEP_W'(LIMIT_W - 1)) begin
+      if (multiply_last) begin
         multiply_active <= 1'b0;
       end
     end
   end
 
-  for (genvar limit = 0; limit < 2; limit++) begin : g_product
+  for (genvar limit = 0; limit < LIMITS; limit++) begin : g_product
+    logic [LIMIT_W-1:0] factor;
+
+    if (limit == LIMIT_CLIP) begin : g_clip
+      assign factor = cfg.limit_clip;
+    end else if (limit == LIMIT_DIST) begin : g_dist
+      assign factor = cfg.limit_dist;
+    end else begin : g_tail
+      assign factor = cfg.limit_tail;
+    end
+
     assign product_sum[limit] = sum_add(
         product_high[limit], product_low[limit][0] ? SUM_W'(accepted) : '0
     );
@@ -267,10 +275,44 @@ module ost_solve
     always_ff @(posedge clk) begin
       if (stats_begin) begin
         product_high[limit] <= '0;
-        product_low[limit]  <= limit == 0 ? cfg.limit_clip : cfg.limit_dist;
+        product_low[limit]  <= factor;
       end else if (multiply_active) begin
         {product_high[limit], product_low[limit]} <= {product_sum[limit], product_low[limit]} >> 1;
       end
+    end
+  end
+
+  // tail count t and the bound N - t of the span, before the first word is taken
+  logic tail_load;
+  logic ceiling_load;
+  logic [COUNT_W-1:0] tail_product;
+  logic [COUNT_W-1:0] tail_count;
+  logic [COUNT_W-1:0] tail_ceiling;
+  logic tail_ceiling_valid;
+
+  assign tail_product = limit_product[LIMIT_TAIL][PRODUCT_W-1:LIMIT_W];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort || stats_begin) begin
+      tail_load <= 1'b0;
+      ceiling_load <= 1'b0;
+      limits_ready <= 1'b0;
+    end else begin
+      tail_load <= multiply_last;
+      ceiling_load <= tail_load;
+      if (ceiling_load) begin
+        limits_ready <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tail_load) begin
+      tail_count <= tail_product == '0 ? COUNT_W'(1) : tail_product;
+    end
+    if (ceiling_load) begin
+      tail_ceiling <= accepted - tail_count;
+      tail_ceiling_valid <= accepted >= tail_count;
     end
   end
 
@@ -323,8 +365,12 @@ module ost_solve
   // statistics stage 3: cumulative counts
   logic [COUNT_W-1:0] target_sum;
   logic [COUNT_W-1:0] reference_sum;
+  logic [COUNT_W-1:0] s3_target_before;
   logic [1:0][COUNT_W-1:0] s3_target_cumulative;
   logic [1:0][COUNT_W-1:0] s3_reference_cumulative;
+  logic [1:0] s3_target_zero;
+  logic [1:0] s3_target_low;
+  logic [ADDR_W-1:0] s3_word;
 
   always_ff @(posedge clk) begin
     if (!rst_n || stats_begin) begin
@@ -337,88 +383,98 @@ module ost_solve
   end
 
   always_ff @(posedge clk) begin
+    s3_target_before <= target_sum;
     s3_target_cumulative[0] <= count_add(target_sum, COUNT_W'(s2_target_even));
     s3_target_cumulative[1] <= count_add(target_sum, s2_target_pair);
     s3_reference_cumulative[0] <= count_add(reference_sum, COUNT_W'(s2_reference_even));
     s3_reference_cumulative[1] <= count_add(reference_sum, s2_reference_pair);
+    s3_target_zero <= ~s2_target_nonzero;
+    s3_target_low <= s2_target_low;
+    s3_word <= s2_word;
   end
 
-  // occupied range and holes inside the span
+  // occupied range of both histograms
   logic target_found;
   logic reference_found;
-  logic [CODE_W-1:0] target_first;
-  logic [CODE_W-1:0] target_last;
   logic [CODE_W-1:0] reference_first;
   logic [CODE_W-1:0] reference_last;
-  logic zero_pending;
-  logic low_pending;
-  logic zero_in_span;
-  logic low_in_span;
   logic [CODE_W-1:0] even_code;
   logic [CODE_W-1:0] odd_code;
-  logic zero_pending_even;
-  logic low_pending_even;
-  logic zero_pending_odd;
-  logic low_pending_odd;
-  logic found_before_odd;
 
   assign even_code = {s2_word, 1'b0};
   assign odd_code  = {s2_word, 1'b1};
-
-  // a hole counts once a later bin is occupied, which puts it below last_t
-  always_comb begin
-    found_before_odd  = target_found || s2_target_nonzero[0];
-    zero_pending_even = zero_pending;
-    low_pending_even  = low_pending;
-    if (target_found) begin
-      zero_pending_even = zero_pending || !s2_target_nonzero[0];
-      low_pending_even  = low_pending || s2_target_low[0];
-    end
-    zero_pending_odd = zero_pending_even;
-    low_pending_odd  = low_pending_even;
-    if (found_before_odd) begin
-      zero_pending_odd = zero_pending_even || !s2_target_nonzero[1];
-      low_pending_odd  = low_pending_even || s2_target_low[1];
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || stats_begin) begin
       target_found <= 1'b0;
       reference_found <= 1'b0;
-      target_first <= '0;
-      target_last <= '0;
       reference_first <= '0;
       reference_last <= '0;
-      zero_pending <= 1'b0;
-      low_pending <= 1'b0;
-      zero_in_span <= 1'b0;
-      low_in_span <= 1'b0;
     end else if (stats_valid[1]) begin
-      target_found <= found_before_odd || s2_target_nonzero[1];
+      target_found <= target_found || (|s2_target_nonzero);
       reference_found <= reference_found || (|s2_reference_nonzero);
-      if (!target_found) begin
-        target_first <= s2_target_nonzero[0] ? even_code : odd_code;
-      end
       if (!reference_found) begin
         reference_first <= s2_reference_nonzero[0] ? even_code : odd_code;
-      end
-      if (s2_target_nonzero[1]) begin
-        target_last <= odd_code;
-      end else if (s2_target_nonzero[0]) begin
-        target_last <= even_code;
       end
       if (s2_reference_nonzero[1]) begin
         reference_last <= odd_code;
       end else if (s2_reference_nonzero[0]) begin
         reference_last <= even_code;
       end
-      zero_pending <= zero_pending_odd;
-      low_pending  <= low_pending_odd;
-      if ((s2_target_nonzero[0] && zero_pending) || (s2_target_nonzero[1] && zero_pending_even)) begin
+    end
+  end
+
+  // statistics stage 4: each code against both tail bounds
+  logic [1:0] s4_above_tail;
+  logic [1:0] s4_below_ceiling;
+  logic [1:0] s4_target_zero;
+  logic [1:0] s4_target_low;
+  logic [ADDR_W-1:0] s4_word;
+
+  always_ff @(posedge clk) begin
+    s4_above_tail[0] <= s3_target_before >= tail_count;
+    s4_above_tail[1] <= s3_target_cumulative[0] >= tail_count;
+    for (int unsigned half = 0; half < 2; half++) begin
+      s4_below_ceiling[half] <= tail_ceiling_valid && s3_target_cumulative[half] <= tail_ceiling;
+    end
+    s4_target_zero <= s3_target_zero;
+    s4_target_low <= s3_target_low;
+    s4_word <= s3_word;
+  end
+
+  // span and holes inside it
+  // C_t is monotonic, so k_lo <= k <= k_hi holds exactly when C_t(k-1) >= t and C_t(k) <= N - t.
+  logic [1:0] s4_in_span;
+  logic span_low_found;
+  logic span_high_found;
+  logic [CODE_W-1:0] span_low;
+  logic [CODE_W-1:0] span_high;
+  logic zero_in_span;
+  logic low_in_span;
+
+  assign s4_in_span = s4_above_tail & s4_below_ceiling;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || stats_begin) begin
+      span_low_found <= 1'b0;
+      span_high_found <= 1'b0;
+      span_low <= '0;
+      span_high <= '0;
+      zero_in_span <= 1'b0;
+      low_in_span <= 1'b0;
+    end else if (stats_valid[3]) begin
+      if (!span_low_found && |s4_above_tail) begin
+        span_low_found <= 1'b1;
+        span_low <= {s4_word, !s4_above_tail[0]};
+      end
+      if (|s4_below_ceiling) begin
+        span_high_found <= 1'b1;
+        span_high <= {s4_word, s4_below_ceiling[1]};
+      end
+      if (|(s4_in_span & s4_target_zero)) begin
         zero_in_span <= 1'b1;
       end
-      if ((s2_target_nonzero[0] && low_pending) || (s2_target_nonzero[1] && low_pending_even)) begin
+      if (|(s4_in_span & s4_target_low)) begin
         low_in_span <= 1'b1;
       end
     end
@@ -450,8 +506,6 @@ module ost_solve
 
   // checks in their order of precedence
   logic [SPAN_W-1:0] reference_width;
-  logic [CODE_W-1:0] span_low;
-  logic [CODE_W-1:0] span_high;
   logic clipping;
   logic amplitude_low;
   logic tone_locked;
@@ -459,12 +513,10 @@ module ost_solve
 
   assign reference_width = reference_found
       ? SPAN_W'(reference_last) - SPAN_W'(reference_first) + SPAN_W'(1) : '0;
-  assign span_low = target_first + CODE_W'(1);
-  assign span_high = target_last - CODE_W'(1);
-  assign clipping = overrange > limit_product[0][PRODUCT_W-1:LIMIT_W];
+  assign clipping = overrange > limit_product[LIMIT_CLIP][PRODUCT_W-1:LIMIT_W];
   assign amplitude_low = WIDTH_W'(reference_width) < WIDTH_W'(min_span) || !target_found
-      || SPAN_W'(target_last) < SPAN_W'(target_first) + SPAN_W'(2);
-  assign tone_locked = distance > limit_product[1][PRODUCT_W-1:LIMIT_W];
+      || !span_low_found || !span_high_found || span_low > span_high;
+  assign tone_locked = distance > limit_product[LIMIT_DIST][PRODUCT_W-1:LIMIT_W];
 
   always_comb begin
     if (clipping) begin
@@ -492,8 +544,8 @@ module ost_solve
       ctrl.stats_done <= state == SOLVE_FINISH;
       if (state == SOLVE_FINISH) begin
         ctrl.stats_result <= result;
-        ctrl.span_low <= target_found ? span_low : '0;
-        ctrl.span_high <= target_found ? span_high : '0;
+        ctrl.span_low <= span_low;
+        ctrl.span_high <= span_high;
       end
     end
   end
@@ -511,7 +563,6 @@ module ost_solve
       .start          (match_begin),
       .span_low       (ctrl.span_low),
       .span_high      (ctrl.span_high),
-      .shift          (shift),
       .target_word    (target_word),
       .target_valid   (match_target_valid),
       .target_pop     (match_target_pop),

@@ -7,7 +7,6 @@ interface ost_solve_ctrl_if #(
   logic match_start;
   logic cal_reset;
   ost_pkg::cal_mode_e mode;
-  logic [ost_pkg::LOG2_W-1:0] record_log2;
   logic [ost_pkg::COUNT_W-1:0] accepted;
   logic [ost_pkg::COUNT_W-1:0] overrange;
 
@@ -19,11 +18,11 @@ interface ost_solve_ctrl_if #(
   logic busy;
 
   modport seq(
-      output stats_start, match_start, cal_reset, mode, record_log2, accepted, overrange,
+      output stats_start, match_start, cal_reset, mode, accepted, overrange,
       input stats_done, stats_result, span_low, span_high, match_done, busy
   );
   modport solver(
-      input stats_start, match_start, cal_reset, mode, record_log2, accepted, overrange,
+      input stats_start, match_start, cal_reset, mode, accepted, overrange,
       output stats_done, stats_result, span_low, span_high, match_done, busy
   );
 endinterface

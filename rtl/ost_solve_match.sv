@@ -12,7 +12,6 @@ module ost_solve_match
     input logic start,
     input logic [CODE_W-1:0] span_low,
     input logic [CODE_W-1:0] span_high,
-    input logic [1:0] shift,
 
     // histogram words
     input logic [1:0][BIN_W-1:0] target_word,
@@ -35,13 +34,13 @@ module ost_solve_match
 );
 
   localparam int unsigned CENTRE_W = COUNT_W + 1;
-  localparam int unsigned DIVISOR_W = 32;
+  localparam int unsigned DIVISOR_W = BIN_W;
   localparam int unsigned STREAM_COUNT_W = $clog2(STREAM_DEPTH + 1);
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned TAG_W = 2 * CODE_W + 1;
+  localparam int unsigned TAG_W = 2 * CODE_W + 2;
   localparam int unsigned TARGET_W = CODE_W + CENTRE_W;
   localparam int unsigned REFERENCE_W = CODE_W + 2 * COUNT_W + BIN_W;
-  localparam int unsigned OUT_W = TAG_W + FRACTION_W;
+  localparam int unsigned OUT_W = TAG_W - 1 + FRACTION_W;
 
   localparam int unsigned LOW_HALF_W = CENTRE_W / 2;
 
@@ -227,6 +226,7 @@ module ost_solve_match
   logic [COUNT_W-1:0] head_through;
   logic [BIN_W-1:0] head_count;
   logic heads_valid;
+  logic centre_reached;
   logic centre_above;
   logic emit;
   logic [OUT_COUNT_W-1:0] out_credit;
@@ -238,7 +238,8 @@ module ost_solve_match
   assign heads_valid = compare_active && !target_empty && !reference_empty;
 
   // the last bin is never passed, so a bad histogram cannot stall the loop
-  assign centre_above = {head_through, 1'b0} <= head_centre && head_bin != '1;
+  assign centre_reached = {head_through, 1'b0} <= head_centre;
+  assign centre_above = centre_reached && head_bin != '1;
   assign out_credit_free = out_credit < OUT_COUNT_W'(OUT_DEPTH);
   assign reference_head_pop = heads_valid && centre_above;
   assign emit = heads_valid && !centre_above && out_credit_free;
@@ -271,13 +272,12 @@ module ost_solve_match
   logic [CODE_W-1:0] emit_code;
   logic [CODE_W-1:0] emit_bin;
   logic emit_last;
+  logic emit_beyond;
   logic [CENTRE_W-1:0] emit_centre;
   logic [COUNT_W-1:0] emit_below;
   logic [BIN_W-1:0] emit_count;
-  logic [CENTRE_W-1:0] numerator;
-  logic [CENTRE_W-1:0] denominator;
-  logic [DIVISOR_W-1:0] dividend;
-  logic [DIVISOR_W-1:0] divisor;
+  logic [DIVISOR_W:0] numerator;
+  logic [DIVISOR_W-1:0] denominator;
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -292,13 +292,14 @@ module ost_solve_match
       emit_code <= head_code;
       emit_bin <= head_bin;
       emit_last <= head_code == span_high;
+      emit_beyond <= centre_reached;
       emit_centre <= head_centre;
       emit_below <= head_below;
       emit_count <= head_count;
     end
   end
 
-  // numerator in a stage of its own, the common shift on the way into the divider
+  // numerator in a stage of its own
   logic operand_valid;
   logic [TAG_W-1:0] operand_tag;
 
@@ -311,17 +312,15 @@ module ost_solve_match
   end
 
   always_ff @(posedge clk) begin
-    numerator   <= emit_centre - {emit_below, 1'b0};
-    denominator <= CENTRE_W'({emit_count, 1'b0});
-    operand_tag <= {emit_code, emit_bin, emit_last};
+    numerator   <= (DIVISOR_W + 1)'(emit_centre - {emit_below, 1'b0});
+    denominator <= emit_count;
+    operand_tag <= {emit_code, emit_bin, emit_last, emit_beyond};
   end
-
-  assign dividend = DIVISOR_W'(numerator >> shift);
-  assign divisor  = DIVISOR_W'(denominator >> shift);
 
   logic quotient_valid;
   logic [FRACTION_W-1:0] quotient;
   logic [TAG_W-1:0] quotient_tag;
+  logic [FRACTION_W-1:0] quotient_fraction;
 
   ost_divider #(
       .DIVISOR_W (DIVISOR_W),
@@ -332,13 +331,17 @@ module ost_solve_match
       .rst_n    (rst_n),
       .abort    (abort),
       .in_valid (operand_valid),
-      .dividend (dividend),
-      .divisor  (divisor),
+      .dividend (numerator),
+      .divisor  (denominator),
       .in_tag   (operand_tag),
       .out_valid(quotient_valid),
       .fraction (quotient),
       .out_tag  (quotient_tag)
   );
+
+  // A reference histogram short of the target can leave the centre at or above the top of the
+  // last bin, where the operands are out of the divider's range. The fraction is then all ones.
+  assign quotient_fraction = quotient_tag[0] ? '1 : quotient;
 
   // output queue, never full by the credit
   logic out_empty;
@@ -356,7 +359,7 @@ module ost_solve_match
       .rst_n    (rst_n),
       .flush    (abort || start),
       .push     (quotient_valid),
-      .push_data({quotient_tag, quotient}),
+      .push_data({quotient_tag[TAG_W-1:1], quotient_fraction}),
       .pop      (out_taken),
       .head     (out_head),
       .empty    (out_empty),

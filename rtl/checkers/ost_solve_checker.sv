@@ -2,7 +2,8 @@ module ost_solve_checker #(
     parameter int unsigned CODE_W = ost_pkg::CODE_W,
     parameter int unsigned READ_DEPTH = 8,
     parameter int unsigned STREAM_DEPTH = 4,
-    parameter int unsigned OUT_DEPTH = 32
+    parameter int unsigned OUT_DEPTH = 32,
+    parameter int unsigned DIVISOR_W = ost_pkg::BIN_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -13,6 +14,7 @@ module ost_solve_checker #(
     input logic stats_done,
     input logic match_done,
     input logic busy,
+    input ost_pkg::result_e stats_result,
     input logic [CODE_W-1:0] span_low,
     input logic [CODE_W-1:0] span_high,
 
@@ -39,6 +41,11 @@ module ost_solve_checker #(
     input logic [$clog2(OUT_DEPTH+1)-1:0] out_credit,
     input logic [$clog2(OUT_DEPTH+1)-1:0] out_count,
     input logic quotient_valid,
+
+    input logic divide_valid,
+    input logic divide_beyond,
+    input logic [DIVISOR_W:0] dividend,
+    input logic [DIVISOR_W-1:0] divisor,
 
     input logic match_valid,
     input logic match_ready,
@@ -72,6 +79,14 @@ module ost_solve_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(out_credit) <= OUT_DEPTH && out_count <= out_credit);
   assert property (@(posedge clk) disable iff (!rst_n) quotient_valid |-> 32'(out_count) < OUT_DEPTH);
+
+  // divider operands in range, unless the centre passed the top of the last bin
+  assert property (@(posedge clk) disable iff (!rst_n)
+      divide_valid && !divide_beyond |-> dividend < {divisor, 1'b0});
+
+  // an accepted span leaves out code 0 and is not empty
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stats_done && stats_result == ost_pkg::RESULT_OK |-> span_low != '0 && span_low <= span_high);
 
   // match stream
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -127,6 +142,7 @@ bind ost_solve ost_solve_checker #(
     .stats_done      (ctrl.stats_done),
     .match_done      (ctrl.match_done),
     .busy            (ctrl.busy),
+    .stats_result    (ctrl.stats_result),
     .span_low        (ctrl.span_low),
     .span_high       (ctrl.span_high),
     .target_valid    (read.target_valid),
@@ -150,6 +166,10 @@ bind ost_solve ost_solve_checker #(
     .out_credit      (u_match.out_credit),
     .out_count       (u_match.out_count),
     .quotient_valid  (u_match.quotient_valid),
+    .divide_valid    (u_match.operand_valid),
+    .divide_beyond   (u_match.operand_tag[0]),
+    .dividend        (u_match.numerator),
+    .divisor         (u_match.denominator),
     .match_valid     (match.valid),
     .match_ready     (match.ready),
     .match_code      (match.code),

@@ -31,13 +31,13 @@ module ost_solve_tb;
     int lim_clip,
     int lim_min_span,
     int lim_dist,
-    longint lim_min_bin
+    longint lim_min_bin,
+    int lim_tail
   );
   import "DPI-C" function longint model_distance();
   import "DPI-C" function int model_span_low();
   import "DPI-C" function int model_span_high();
   import "DPI-C" function int model_build(
-    int record_log2,
     int lim_inl,
     int lim_clamp,
     int curve_valid
@@ -136,6 +136,107 @@ module ost_solve_tb;
     reference_bins[{reference_pipe_addr[HIST_LATENCY-1], 1'b1}],
     reference_bins[{reference_pipe_addr[HIST_LATENCY-1], 1'b0}]
   };
+
+  // the divider alone, against integer division in the testbench
+  localparam int unsigned DIVISOR_W = 32;
+
+  logic divider_in_valid;
+  logic [DIVISOR_W:0] divider_dividend;
+  logic [DIVISOR_W-1:0] divider_divisor;
+  logic divider_out_valid;
+  logic [FRACTION_W-1:0] divider_fraction;
+  logic divider_out_tag;
+  logic [FRACTION_W-1:0] divider_expected[$];
+  longint unsigned divider_operands[$];
+  int divider_results;
+
+  ost_divider #(
+      .DIVISOR_W (DIVISOR_W),
+      .FRACTION_W(FRACTION_W),
+      .TAG_W     (1)
+  ) u_divider (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .abort    (1'b0),
+      .in_valid (divider_in_valid),
+      .dividend (divider_dividend),
+      .divisor  (divider_divisor),
+      .in_tag   (1'b0),
+      .out_valid(divider_out_valid),
+      .fraction (divider_fraction),
+      .out_tag  (divider_out_tag)
+  );
+
+  always @(posedge clk) begin
+    if (divider_out_valid) begin
+      divider_results++;
+      if (divider_expected.size() == 0) begin
+        $error("divider result %0d with nothing expected", divider_fraction);
+        errors++;
+      end else if (divider_fraction != divider_expected[0]) begin
+        $error("divider %0d / %0d gives %0d, expected %0d", divider_operands[0],
+               divider_operands[1], divider_fraction, divider_expected[0]);
+        errors++;
+      end
+      if (divider_expected.size() != 0) begin
+        void'(divider_expected.pop_front());
+        void'(divider_operands.pop_front());
+        void'(divider_operands.pop_front());
+      end
+    end
+  end
+
+  task automatic divide(input longint unsigned numerator, input longint unsigned denominator);
+    if (numerator >= 2 * denominator) begin
+      $error("divider operands %0d / %0d out of range", numerator, denominator);
+      errors++;
+    end
+    divider_in_valid <= 1'b1;
+    divider_dividend <= (DIVISOR_W + 1)'(numerator);
+    divider_divisor  <= DIVISOR_W'(denominator);
+    divider_expected.push_back(FRACTION_W'((numerator << 19) / denominator));
+    divider_operands.push_back(numerator);
+    divider_operands.push_back(denominator);
+    @(posedge clk);
+  endtask
+
+  // corners, then random divisors of every magnitude with numerators below twice the divisor
+  // The valid is dropped only after the last operand, because Verilator loses a drop and a raise
+  // of one signal in the same time step.
+  task automatic divider_sweep(input int count);
+    longint unsigned numerator;
+    longint unsigned denominator;
+    longint unsigned widest;
+    int timeout;
+    widest = 64'hFFFF_FFFF;
+    divider_results = 0;
+    divide(0, 1);
+    divide(1, 1);
+    divide(0, widest);
+    divide(1, widest);
+    divide(2 * widest - 1, widest);
+    divide(2 * widest - 2, widest);
+    divide(widest, widest);
+    divide(widest - 1, widest);
+    divide(64'd1 << 32, (64'd1 << 31) + 1);
+    divide((64'd1 << 32) - 1, 64'd1 << 31);
+    divide(64'd3, 64'd2);
+    for (int i = 0; i < count; i++) begin
+      denominator = longint'($urandom()) >> $urandom_range(31);
+      if (denominator == 0) begin
+        denominator = 1;
+      end
+      numerator = {$urandom(), $urandom()} % (2 * denominator);
+      divide(numerator, denominator);
+    end
+    divider_in_valid <= 1'b0;
+    timeout = 0;
+    while (divider_expected.size() != 0 && timeout < 64) begin
+      @(posedge clk);
+      timeout++;
+    end
+    check("divider results", longint'(divider_results), longint'(count + 11));
+  endtask
 
   // host copy of the tables: writes first, in-order reads
   logic [31:0] old_words[WORDS];
@@ -246,9 +347,8 @@ module ost_solve_tb;
   endtask
 
   // one calibration through both units, checked against the model
-  task automatic run_case(input string name, input int record_log2, input longint accepted,
-                          input longint overrange, input int expect_stats, input int expect_build,
-                          input int curve_valid);
+  task automatic run_case(input string name, input longint accepted, input longint overrange,
+                          input int expect_stats, input int expect_build, input int curve_valid);
     int model_result;
     int model_build_result;
     int start_cycle;
@@ -263,7 +363,8 @@ module ost_solve_tb;
         int'(cfg.limit_clip),
         int'(cfg.limit_min_span),
         int'(cfg.limit_dist),
-        longint'(cfg.limit_min_bin)
+        longint'(cfg.limit_min_bin),
+        int'(cfg.limit_tail)
     );
     if (expect_stats >= 0 && model_result != expect_stats) begin
       $error("%s: scenario gives %0d in the model, meant %0d", name, model_result, expect_stats);
@@ -271,8 +372,7 @@ module ost_solve_tb;
     end
     model_build_result = -1;
     if (model_result == 0) begin
-      model_build_result =
-          model_build(record_log2, int'(cfg.limit_inl), int'(cfg.limit_clamp), curve_valid);
+      model_build_result = model_build(int'(cfg.limit_inl), int'(cfg.limit_clamp), curve_valid);
       if (expect_build >= 0 && model_build_result != expect_build) begin
         $error("%s: scenario builds %0d in the model, meant %0d", name, model_build_result,
                expect_build);
@@ -284,7 +384,6 @@ module ost_solve_tb;
     expected_table = 5'(table_index);
     @(posedge clk);
     start_cycle = int'(cycle);
-    solve_ctrl.record_log2 <= LOG2_W'(record_log2);
     solve_ctrl.accepted <= COUNT_W'(accepted);
     solve_ctrl.overrange <= COUNT_W'(overrange);
     solve_ctrl.stats_start <= 1'b1;
@@ -379,16 +478,18 @@ module ost_solve_tb;
   initial begin
     longint n;
     int seed;
+    int tail_low;
+    int tail_high;
     errors = 0;
     checks = 0;
     hist_stall_percent = 0;
     table_stall_percent = 0;
     match_check = 1'b1;
+    divider_in_valid = 1'b0;
     cfg = '0;
     default_limits();
     idle_controls();
     solve_ctrl.mode <= MODE_RELATIVE;
-    solve_ctrl.record_log2 <= '0;
     solve_ctrl.accepted <= '0;
     solve_ctrl.overrange <= '0;
     build_ctrl.current_table <= '0;
@@ -399,6 +500,8 @@ module ost_solve_tb;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
+    divider_sweep(4000);
+
     // bows and steps under broadband input, full range
     for (int i = 0; i < 4; i++) begin
       seed = 100 + i;
@@ -406,15 +509,16 @@ module ost_solve_tb;
       plant_histograms(0, seed, 20, -8.0, 4103.0);
       plant_old_table(i % 2, seed, 0, 0);
       set_limits(16'hFFFF, 256, 16'h0800, 1, 16'hFFFF, 16'h0040);
-      hist_stall_percent  = 10 * i;
+      cfg.limit_tail = i % 2 == 0 ? 16'h0000 : 16'h0040;
+      hist_stall_percent = 10 * i;
       table_stall_percent = 10 * i;
-      run_case($sformatf("bow seed %0d", seed), 20, model_accepted(), model_overrange(), 0, -1, 0);
+      run_case($sformatf("bow seed %0d", seed), model_accepted(), model_overrange(), 0, -1, 0);
     end
 
     // heavy backpressure on both ports, outside the budget
     hist_stall_percent  = 60;
     table_stall_percent = 85;
-    run_case("heavy backpressure", 20, model_accepted(), model_overrange(), 0, -1, 0);
+    run_case("heavy backpressure", model_accepted(), model_overrange(), 0, -1, 0);
     hist_stall_percent  = 0;
     table_stall_percent = 0;
 
@@ -425,8 +529,8 @@ module ost_solve_tb;
       plant_histograms(1, seed, 20, 300.0, 3700.0);
       plant_old_table(1, seed, 0, 0);
       set_limits(16'h0010, 256, 16'hFFFF, 1, 16'hFFFF, 16'h0040);
-      run_case($sformatf("partial span seed %0d", seed), 20, model_accepted(), model_overrange(), 0,
-               0, 0);
+      run_case($sformatf("partial span seed %0d", seed), model_accepted(), model_overrange(), 0, 0,
+               0);
       check_seams("partial span");
     end
 
@@ -436,7 +540,7 @@ module ost_solve_tb;
     plant_histograms(2, seed, 20, 150.0, 3900.0);
     plant_old_table(0, seed, 0, 0);
     default_limits();
-    run_case("lane 2 LSB off", 20, model_accepted(), model_overrange(), 0, 0, 0);
+    run_case("lane 2 LSB off", model_accepted(), model_overrange(), 0, 0, 0);
     check_seams("lane 2 LSB off");
 
     // the same code on every clock
@@ -444,45 +548,44 @@ module ost_solve_tb;
     flat_histograms(64'd1 << 20, 1234, 1234, 0);
     flat_histograms(64'd1 << 20, 1234, 1234, 1);
     default_limits();
-    run_case("same code", 20, 64'd1 << 20, 0, int'(RESULT_AMPLITUDE_LOW), -1, 0);
+    run_case("same code", 64'd1 << 20, 0, int'(RESULT_AMPLITUDE_LOW), -1, 0);
 
     // refusals of the statistics pass, in their order
     model_clear();
     plant_histograms(0, 400, 18, -8.0, 4103.0);
     default_limits();
-    run_case("clipping", 18, model_accepted(), model_accepted() / 1000, int'(RESULT_CLIPPING), -1,
-             0);
+    run_case("clipping", model_accepted(), model_accepted() / 1000, int'(RESULT_CLIPPING), -1, 0);
     model_clear();
     flat_histograms(64'd1 << 10, 2000, 2099, 0);
     flat_histograms(64'd1 << 10, 2000, 2099, 1);
-    run_case("amplitude low", 17, 100 * 1024, 0, int'(RESULT_AMPLITUDE_LOW), -1, 0);
+    run_case("amplitude low", 100 * 1024, 0, int'(RESULT_AMPLITUDE_LOW), -1, 0);
     model_clear();
     flat_histograms(64'd256, 0, 2047, 0);
     flat_histograms(64'd256, 2048, 4095, 1);
-    run_case("tone locked", 19, 64'd1 << 19, 0, int'(RESULT_TONE_LOCKED), -1, 0);
+    run_case("tone locked", 64'd1 << 19, 0, int'(RESULT_TONE_LOCKED), -1, 0);
     model_clear();
     plant_histograms(0, 401, 20, -8.0, 4103.0);
     n = model_get_bin(0, 1500);
     model_set_bin(0, 1500, 0);
     model_set_bin(0, 1501, model_get_bin(0, 1501) + n);
     set_limits(16'h0010, 256, 16'h0800, 1, 16'h0080, 16'h0004);
-    run_case("missing code", 20, model_accepted(), 0, int'(RESULT_MISSING_CODE), -1, 0);
+    run_case("missing code", model_accepted(), 0, int'(RESULT_MISSING_CODE), -1, 0);
     model_clear();
     plant_histograms(0, 402, 20, -8.0, 4103.0);
     set_limits(16'h0010, 256, 16'h0800, 250, 16'h0080, 16'h0004);
-    run_case("low bin count", 20, model_accepted(), 0, int'(RESULT_LOW_BIN_COUNT), -1, 0);
+    run_case("low bin count", model_accepted(), 0, int'(RESULT_LOW_BIN_COUNT), -1, 0);
 
     // refusals of the build
     model_clear();
     plant_histograms(1, 500, 20, 300.0, 3700.0);
     plant_old_table(2, 500, 200, 100);
     set_limits(16'h0010, 256, 16'hFFFF, 1, 16'hFFFF, 16'h0004);
-    run_case("non-monotonic", 20, model_accepted(), 0, 0, int'(RESULT_NON_MONOTONIC), 0);
+    run_case("non-monotonic", model_accepted(), 0, 0, int'(RESULT_NON_MONOTONIC), 0);
     model_clear();
     plant_histograms(0, 501, 20, -8.0, 4103.0);
     plant_old_table(0, 501, 0, 0);
     set_limits(16'h0010, 256, 16'hFFFF, 1, 16'h0004, 16'h0040);
-    run_case("inl limit", 20, model_accepted(), 0, 0, int'(RESULT_INL_LIMIT), 0);
+    run_case("inl limit", model_accepted(), 0, 0, int'(RESULT_INL_LIMIT), 0);
 
     // widest divider operands: L = 32, h_r(j) = 2^32 - 1
     model_clear();
@@ -492,7 +595,22 @@ module ost_solve_tb;
     model_set_bin(1, 2000, 64'hFFFF_FFFF);
     plant_old_table(0, 600, 0, 0);
     set_limits(16'h0000, 256, 16'hFFFF, 1, 16'hFFFF, 16'hFFFF);
-    run_case("widest divider", 32, 64'd1 << 32, 0, 0, -1, 0);
+    run_case("widest divider", 64'd1 << 32, 0, 0, -1, 0);
+    cfg.limit_tail = 16'h0040;
+    run_case("widest divider tail 64", 64'd1 << 32, 0, 0, -1, 0);
+    cfg.limit_tail = 16'h0000;
+
+    // k = 52 meets j = 51 with num = 2^33 - 3 and h_r(j) = 2^32 - 1, so f = 2^20 - 1
+    model_clear();
+    model_set_bin(0, 51, 64'hFFFF_FFFF);
+    model_set_bin(0, 52, 1);
+    model_set_bin(0, 53, 1);
+    model_set_bin(1, 50, 1);
+    model_set_bin(1, 51, 64'hFFFF_FFFF);
+    model_set_bin(1, 52, 1);
+    set_limits(16'h0000, 3, 16'hFFFF, 1, 16'hFFFF, 16'hFFFF);
+    run_case("widest numerator", (64'd1 << 32) + 1, 0, 0, -1, 0);
+    check("widest numerator fraction", longint'(model_match_fraction(52)), (64'd1 << 20) - 1);
 
     // single holes and low bins at the span's edges and on both halves of a word
     for (int i = 0; i < 8; i++) begin
@@ -510,7 +628,7 @@ module ost_solve_tb;
       model_set_bin(0, code, value);
       model_set_bin(0, code == 2000 ? 2002 : 2000, 512 - value);
       set_limits(16'h0010, 256, 16'h0800, 200, 16'hFFFF, 16'h0040);
-      run_case($sformatf("%s at %0d", value == 0 ? "hole" : "low bin", code), 20, 64'd1 << 20, 0,
+      run_case($sformatf("%s at %0d", value == 0 ? "hole" : "low bin", code), 64'd1 << 20, 0,
                expect_code, -1, 0);
     end
 
@@ -524,18 +642,19 @@ module ost_solve_tb;
       set_limits(16'h1234, 8191, 16'hFFFF, 1, 16'hFFFF, 16'h0040);
       if (i < 2) begin
         limit_product = (longint'(16'h1234) * accepted) >> 16;
-        run_case($sformatf("clip limit %0d", i), 20, accepted, limit_product + i,
+        run_case($sformatf("clip limit %0d", i), accepted, limit_product + i,
                  i == 0 ? int'(RESULT_AMPLITUDE_LOW) : int'(RESULT_CLIPPING), -1, 0);
       end else begin
-        void'(model_stats(accepted, 0, 0, 0, 0, 0));
+        void'(model_stats(accepted, 0, 0, 0, 0, 0, 0));
         cfg.limit_min_span = 13'd256;
         cfg.limit_dist = 16'((model_distance() << 16) / accepted) + 16'(i - 2);
-        run_case($sformatf("distance limit %0d", i - 2), 20, accepted, 0,
+        run_case($sformatf("distance limit %0d", i - 2), accepted, 0,
                  i == 2 ? int'(RESULT_TONE_LOCKED) : -1, -1, 0);
       end
     end
 
-    // divider saturation: zero and equal shifted operands, and a reference short of the target
+    // unit reference bins at L = 32, and a reference short of the target, whose codes past its
+    // top meet bin 4095 with the fraction all ones
     model_clear();
     for (int k = 0; k < CODES; k++) begin
       model_set_bin(0, k, 2);
@@ -543,11 +662,73 @@ module ost_solve_tb;
     end
     plant_old_table(0, 900, 0, 0);
     set_limits(16'h0010, 256, 16'hFFFF, 1, 16'hFFFF, 16'hFFFF);
-    run_case("saturated fractions", 32, 2 * CODES, 0, 0, -1, 0);
+    run_case("unit reference bins", 2 * CODES, 0, 0, -1, 0);
     model_clear();
     flat_histograms(64'd256, 0, 4095, 0);
     flat_histograms(64'd200, 0, 4095, 1);
-    run_case("reference short", 20, 256 * CODES, 0, 0, -1, 0);
+    run_case("reference short", 256 * CODES, 0, 0, -1, 0);
+    model_clear();
+    flat_histograms(1, 2, 4094, 0);
+    model_set_bin(0, 0, 64'hFFFF_FFFF);
+    model_set_bin(0, 1, 64'd1 << 31);
+    model_set_bin(0, 4095, 64'd1 << 18);
+    model_set_bin(1, 0, 1);
+    model_set_bin(1, 4095, (64'd1 << 31) + 1);
+    run_case("reference far short", model_accepted(), 0, 0, -1, 0);
+    check("reference far short fraction", longint'(model_match_fraction(1)), (64'd1 << 20) - 1);
+
+    // sparse tails under a Gaussian input, refused with t = 1 and accepted with LIM_TAIL = 64
+    model_clear();
+    plant_histograms(3, 1100, 22, 47.5, 4047.5);
+    plant_old_table(1, 1100, 0, 0);
+    set_limits(16'h0010, 256, 16'h0800, 1, 16'hFFFF, 16'h0040);
+    cfg.limit_tail = 16'h0000;
+    run_case("gaussian tail 0", model_accepted(), model_overrange(), int'(RESULT_MISSING_CODE), -1,
+             0);
+    cfg.limit_tail = 16'h0040;
+    run_case("gaussian tail 64", model_accepted(), model_overrange(), 0, -1, 0);
+    check_seams("gaussian tail 64");
+    tail_low  = model_span_low();
+    tail_high = model_span_high();
+
+    // a code emptied at, inside and just outside either end of that span
+    for (int i = 0; i < 5; i++) begin
+      int code;
+      int codes  [5];
+      int expects[5];
+      codes   = '{tail_low, tail_low - 1, tail_high, tail_high + 1, 1800};
+      expects = '{6, 0, 6, 0, 6};
+      code    = codes[i];
+      model_clear();
+      plant_histograms(3, 1100, 22, 47.5, 4047.5);
+      plant_old_table(1, 1100, 0, 0);
+      n = model_get_bin(0, code);
+      model_set_bin(0, code, 0);
+      model_set_bin(0, 2048, model_get_bin(0, 2048) + n);
+      run_case($sformatf("gaussian hole at %0d", code), model_accepted(), model_overrange(),
+               expects[i], -1, 0);
+    end
+
+    // spans that no code meets, or that close up
+    model_clear();
+    flat_histograms(64'd256, 0, 4095, 1);
+    flat_histograms(64'd1 << 20, 4095, 4095, 0);
+    set_limits(16'h0010, 256, 16'hFFFF, 1, 16'hFFFF, 16'h0040);
+    cfg.limit_tail = 16'h0000;
+    run_case("no low bound", 64'd1 << 20, 0, int'(RESULT_AMPLITUDE_LOW), -1, 0);
+    flat_histograms(64'd1 << 20, 0, 0, 0);
+    run_case("no high bound", 64'd1 << 20, 0, int'(RESULT_AMPLITUDE_LOW), -1, 0);
+    flat_histograms(64'd256, 0, 4095, 0);
+    run_case("nothing accepted", 0, 0, int'(RESULT_AMPLITUDE_LOW), -1, 0);
+    cfg.limit_tail = 16'h8000;
+    run_case("tail of half", 64'd1 << 20, 0, int'(RESULT_AMPLITUDE_LOW), -1, 0);
+    cfg.limit_tail = 16'h7F00;
+    run_case("narrow span", 64'd1 << 20, 0, 0, -1, 0);
+    check("narrow span low", longint'(model_span_low()), 2032);
+    check("narrow span high", longint'(model_span_high()), 2063);
+    cfg.limit_tail = 16'hFFFF;
+    run_case("tail of all", 64'd1 << 20, 0, int'(RESULT_AMPLITUDE_LOW), -1, 0);
+    cfg.limit_tail = 16'h0000;
 
     // the common curve from its memories; the curve pass that writes them is not built yet, so
     // the bench loads the macro models and forces the valid flag
@@ -563,7 +744,7 @@ module ost_solve_tb;
       end
       force u_build.curve_valid = 1'b1;
       set_limits(16'hFFFF, 256, 16'hFFFF, 1, 16'hFFFF, 16'h0040);
-      run_case($sformatf("common curve %0d", i), 20, model_accepted(), model_overrange(), 0, -1, 1);
+      run_case($sformatf("common curve %0d", i), model_accepted(), model_overrange(), 0, -1, 1);
       release u_build.curve_valid;
       build_ctrl.curve_clear <= 1'b1;
       @(posedge clk);
@@ -578,7 +759,7 @@ module ost_solve_tb;
       real low;
       real high;
       seed = 1000 + i;
-      kind = $urandom_range(2);
+      kind = $urandom_range(3);
       low  = real'($urandom_range(400)) - 20.0;
       high = 4115.0 - real'($urandom_range(400));
       model_clear();
@@ -586,10 +767,11 @@ module ost_solve_tb;
       plant_old_table($urandom_range(1), seed, 0, 0);
       set_limits(16'hFFFF, 256, 16'hFFFF, 1, 16'h0040 + $urandom_range(16'h0100), $urandom_range(
                  16'h0040));
-      hist_stall_percent  = $urandom_range(30);
+      cfg.limit_tail = i % 3 == 0 ? 16'h0040 : LIMIT_W'($urandom_range(16'h0400));
+      hist_stall_percent = $urandom_range(30);
       table_stall_percent = $urandom_range(30);
-      run_case($sformatf("random %0d kind %0d", seed, kind), 20, model_accepted(),
-               model_overrange(), -1, -1, 0);
+      run_case($sformatf("random %0d kind %0d", seed, kind), model_accepted(), model_overrange(),
+               -1, -1, 0);
     end
     hist_stall_percent  = 0;
     table_stall_percent = 0;
@@ -602,7 +784,7 @@ module ost_solve_tb;
     for (int delay = 100; delay < 9000; delay += 2900) begin
       abort_case(delay);
     end
-    run_case("after reset", 20, model_accepted(), model_overrange(), 0, 0, 0);
+    run_case("after reset", model_accepted(), model_overrange(), 0, 0, 0);
 
     $display("solve unit: %0d checks, %0d errors", checks, errors);
     if (errors != 0) begin
@@ -619,7 +801,6 @@ module ost_solve_tb;
     write_count = 0;
     expected_table = 5'd3;
     @(posedge clk);
-    solve_ctrl.record_log2 <= LOG2_W'(20);
     solve_ctrl.accepted <= COUNT_W'(model_accepted());
     solve_ctrl.overrange <= '0;
     solve_ctrl.stats_start <= 1'b1;

@@ -86,23 +86,30 @@ long long model_accepted() {
 
 // statistics pass; returns the result code and keeps the span
 int model_stats(long long accepted, long long overrange, int lim_clip, int lim_min_span,
-                int lim_dist, long long lim_min_bin) {
+                int lim_dist, long long lim_min_bin, int lim_tail) {
   const uint64_t n = static_cast<uint64_t>(accepted);
   const uint64_t o = static_cast<uint64_t>(overrange);
-  int first_t = -1, last_t = -1, first_r = -1, last_r = -1;
+  int first_t = -1, first_r = -1, last_r = -1;
   for (int k = 0; k < kCodes; k++) {
-    if (g.target[k] > 0) {
-      if (first_t < 0) first_t = k;
-      last_t = k;
-    }
+    if (g.target[k] > 0 && first_t < 0) first_t = k;
     if (g.reference[k] > 0) {
       if (first_r < 0) first_r = k;
       last_r = k;
     }
   }
   const int width_r = first_r < 0 ? 0 : last_r - first_r + 1;
-  const int k_lo = first_t + 1;
-  const int k_hi = last_t - 1;
+
+  // tail count and span by their definitions, -1 where no code meets a bound
+  const unsigned __int128 tail_product = static_cast<unsigned __int128>(n) * static_cast<uint32_t>(lim_tail);
+  const int64_t t = std::max<int64_t>(1, static_cast<int64_t>(tail_product >> 16));
+  std::vector<int64_t> c(kCodes + 1, 0);  // c[k+1] holds C_t(k)
+  for (int k = 0; k < kCodes; k++) c[k + 1] = c[k] + static_cast<int64_t>(g.target[k]);
+  int k_lo = -1, k_hi = -1;
+  for (int k = 0; k < kCodes; k++) {
+    if (k_lo < 0 && c[k] >= t) k_lo = k;
+    if (static_cast<int64_t>(n) - c[k + 1] >= t) k_hi = k;
+  }
+
   uint64_t ct = 0, cr = 0, dist = 0;
   bool zero_in_span = false, low_in_span = false;
   for (int k = 0; k < kCodes; k++) {
@@ -110,20 +117,22 @@ int model_stats(long long accepted, long long overrange, int lim_clip, int lim_m
     cr += g.reference[k];
     const uint64_t d = ct > cr ? ct - cr : cr - ct;
     dist = std::max(dist, d);
-    if (first_t >= 0 && k >= k_lo && k <= k_hi) {
+    if (k_lo >= 0 && k_hi >= 0 && k >= k_lo && k <= k_hi) {
       if (g.target[k] == 0) zero_in_span = true;
       if (g.target[k] < static_cast<uint64_t>(lim_min_bin)) low_in_span = true;
     }
   }
   g.distance = dist;
-  g.span_low = first_t < 0 ? 0 : (k_lo & (kCodes - 1));
-  g.span_high = first_t < 0 ? 0 : (k_hi & (kCodes - 1));
+  g.span_low = k_lo < 0 ? 0 : k_lo;
+  g.span_high = k_hi < 0 ? 0 : k_hi;
   const unsigned __int128 clip_lhs = static_cast<unsigned __int128>(o) << 16;
   const unsigned __int128 clip_rhs = static_cast<unsigned __int128>(lim_clip) * n;
   const unsigned __int128 dist_lhs = static_cast<unsigned __int128>(dist) << 16;
   const unsigned __int128 dist_rhs = static_cast<unsigned __int128>(lim_dist) * n;
   if (clip_lhs > clip_rhs) return kClipping;
-  if (width_r < lim_min_span || first_t < 0 || k_lo > k_hi) return kAmplitudeLow;
+  if (width_r < lim_min_span || first_t < 0 || k_lo < 0 || k_hi < 0 || k_lo > k_hi) {
+    return kAmplitudeLow;
+  }
   if (dist_lhs > dist_rhs) return kToneLocked;
   if (zero_in_span) return kMissingCode;
   if (low_in_span) return kLowBinCount;
@@ -135,10 +144,9 @@ int model_span_low() { return g.span_low; }
 int model_span_high() { return g.span_high; }
 
 // matching, entries, carried-over entries and the clamp; returns the build result
-int model_build(int record_log2, int lim_inl, int lim_clamp, int curve_valid) {
+int model_build(int lim_inl, int lim_clamp, int curve_valid) {
   const int k_lo = g.span_low;
   const int k_hi = g.span_high;
-  const int s = std::max(0, record_log2 - 30);
   std::vector<uint64_t> ct(kCodes + 1, 0), cr(kCodes + 1, 0);  // index k+1 holds C(k)
   for (int k = 0; k < kCodes; k++) {
     ct[k + 1] = ct[k] + g.target[k];
@@ -150,15 +158,13 @@ int model_build(int record_log2, int lim_inl, int lim_clamp, int curve_valid) {
     int j = 0;
     while (j < kCodes - 1 && !(2 * cr[j + 1] > d)) j++;
     const uint64_t num = d - 2 * cr[j];
-    const uint64_t den = 2 * g.reference[j];
-    const uint64_t a = num >> s;
-    const uint64_t b = den >> s;
+    const uint64_t h = g.reference[j];
     uint64_t f;
-    if (b == 0) {
-      f = (1u << 20) - 1;  // a zero divisor saturates, as the restoring divider does
+    if (!(2 * cr[j + 1] > d)) {
+      // only at bin 4095, when the reference sums to less than the target
+      f = (1u << 20) - 1;
     } else {
-      const unsigned __int128 q = (static_cast<unsigned __int128>(a) << 20) / b;
-      f = q > ((1u << 20) - 1) ? ((1u << 20) - 1) : static_cast<uint64_t>(q);
+      f = static_cast<uint64_t>((static_cast<unsigned __int128>(num) << 19) / h);
     }
     g.match_bin[k] = j;
     g.match_fraction[k] = static_cast<uint32_t>(f);
@@ -204,7 +210,8 @@ int model_match_bin(int k) { return static_cast<int>(g.match_bin[k]); }
 int model_match_fraction(int k) { return static_cast<int>(g.match_fraction[k]); }
 
 // plant: sub-ADC levels with bows, steps and offsets, under a broadband input
-// kind 0 random bows and steps over the full range, 1 partial range, 2 one lane offset by 2 LSB
+// kind 0 random bows and steps over the full range, 1 partial range, 2 one lane offset by 2 LSB,
+// 3 bows and steps under a Gaussian input with low and high at -4 and +4 sigma
 void plant_histograms(int kind, int seed, int record_log2, double low, double high) {
   std::mt19937_64 rng(static_cast<uint64_t>(seed) * 7919 + 17);
   std::uniform_real_distribution<double> unit(0.0, 1.0);
@@ -236,7 +243,9 @@ void plant_histograms(int kind, int seed, int record_log2, double low, double hi
     const auto &l = levels[lane];
     return static_cast<int>(std::upper_bound(l.begin(), l.end(), x) - l.begin());
   };
+  std::normal_distribution<double> normal((low + high) / 2, (high - low) / 8);
   auto draw = [&]() {
+    if (kind == 3) return normal(rng);
     // broadband: a sum of three uniform draws, flattened towards full scale
     const double u = (unit(rng) + unit(rng) + unit(rng)) / 3.0;
     const double mix = unit(rng) < 0.5 ? u : unit(rng);
