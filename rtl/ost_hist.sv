@@ -14,6 +14,7 @@ module ost_hist #(
   import ost_pkg::LOG2_W;
 
   localparam int unsigned GUARD_CYCLES = 16;
+  localparam int unsigned DRAIN_CYCLES = 3;
   localparam int unsigned ADDR_W = CODE_W - 1;
   localparam int unsigned WORDS = 2 ** ADDR_W;
   localparam int unsigned PHASE_W = $clog2(ost_pkg::SOLVE_HOST_PERIOD);
@@ -43,6 +44,7 @@ module ost_hist #(
 
   logic [COUNT_W-1:0] record_limit_mask;
   logic record_full;
+  logic [DRAIN_CYCLES-1:0] full_history;
   logic halted;
   logic eligible_slot;
 
@@ -321,6 +323,15 @@ module ost_hist #(
   // h3 accept, into both or neither
   assign accept = word_h3 && !target_saturated && !reference_saturated && !kill;
 
+  // the record is done once its last word has left h3, so the counters are final
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctrl.clear) begin
+      full_history <= '0;
+    end else begin
+      full_history <= {full_history[DRAIN_CYCLES-2:0], record_full};
+    end
+  end
+
   // counters
   always_ff @(posedge clk) begin
     if (!rst_n || ctrl.clear) begin
@@ -353,7 +364,7 @@ module ost_hist #(
 
   assign ctrl.clear_busy = clear_busy;
   assign ctrl.init_busy = init_busy;
-  assign ctrl.record_done = record_full;
+  assign ctrl.record_done = record_full && full_history[DRAIN_CYCLES-1];
   assign ctrl.accepted = accepted_count;
   assign ctrl.eligible = eligible_count;
   assign ctrl.overrange = overrange_count;

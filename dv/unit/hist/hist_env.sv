@@ -129,6 +129,7 @@ module hist_env #(
   longint unsigned model_target[CODES];
   longint unsigned model_reference[CODES];
   longint unsigned model_eligible;
+  int model_full_age;
   longint unsigned model_accepted;
   longint unsigned model_overrange;
   longint unsigned model_refused;
@@ -167,6 +168,7 @@ module hist_env #(
       model_reference[code] = 0;
     end
     model_eligible  = 0;
+    model_full_age  = 0;
     model_accepted  = 0;
     model_overrange = 0;
   endfunction
@@ -202,13 +204,23 @@ module hist_env #(
       if (ctrl.eligible !== model_eligible[ost_pkg::COUNT_W-1:0]) begin
         fail($sformatf("eligible %0d, model %0d", ctrl.eligible, model_eligible));
       end
-      if (ctrl.record_done !== (model_eligible >= (64'd1 << ctrl.record_log2))) begin
+      // the record is done three cycles after it is full, once the counters are final
+      if (ctrl.record_done !== (model_eligible >= (64'd1 << ctrl.record_log2) &&
+                                model_full_age >= 3)) begin
         fail($sformatf(
              "record_done %b with %0d eligible, record_log2 %0d",
              ctrl.record_done,
              model_eligible,
              ctrl.record_log2
              ));
+      end
+      if (ctrl.record_done && ctrl.accepted !== model_accepted[ost_pkg::COUNT_W-1:0]) begin
+        fail($sformatf("record done with accepted %0d, model %0d", ctrl.accepted, model_accepted));
+      end
+      if (model_eligible >= (64'd1 << ctrl.record_log2)) begin
+        model_full_age++;
+      end else begin
+        model_full_age = 0;
       end
       if (ctrl.accepted > ctrl.eligible) begin
         fail("accepted count above eligible count");
