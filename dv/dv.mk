@@ -1,0 +1,37 @@
+# Top-level tests, with the bound checkers. Each line of dv/tests/list.txt is a run: its name, then its seed. The name is a test
+# of the testbench, or a test with a suffix after a dot (identity.2) for a further seed of that test.
+
+DV_BUILD ?= $(BUILD)/dv
+DV_FILE_LISTS := $(RTL_LIST) $(MACRO_LIST) dv/tb/tb.f
+DV_CPP := dv/model/ost_plant.cpp dv/model/ost_model.cpp dv/model/ost_dpi.cpp
+DV_RUNS := $(shell [ -f dv/tests/list.txt ] && sed -e 's/\#.*//' dv/tests/list.txt | awk 'NF {print $$1 ":" $$2}')
+
+define dv_test_rule
+test-$(1): FORCE
+	$$(call sim_run,$$(DV_BUILD)/$(1),$$(DV_FILE_LISTS),$$(CHECKER_FILES) $$(DV_CPP),ost_tb,$(2),+test=$(firstword $(subst ., ,$(1))) +seed=$(2))
+	@grep -q "^PASS test=" $$(DV_BUILD)/$(1)/sim.log
+endef
+
+$(foreach run,$(DV_RUNS),$(eval $(call dv_test_rule,$(word 1,$(subst :, ,$(run))),$(word 2,$(subst :, ,$(run))))))
+
+# the model's own hand-computed cases
+model-selftest: $(DV_BUILD)/model_selftest
+	$(DV_BUILD)/model_selftest
+
+$(DV_BUILD)/model_selftest: dv/model/ost_model_selftest.cpp dv/model/ost_model.cpp \
+  dv/model/ost_plant.cpp dv/model/ost_model.h dv/model/ost_plant.h
+	mkdir -p $(@D)
+	$(CXX) -std=c++17 -O2 -Wall -Wextra -o $@ $(filter %.cpp,$^)
+
+.PHONY: model-selftest
+
+# Spur acceptance: one round of 16 calibrations on broadband input, then the sine captures before
+# and after it through the NumPy measurement. Hours in simulation at the default record, so it stays
+# out of the test list.
+SPUR_RECORD_LOG2 ?= 24
+
+spurs-acceptance: FORCE
+	$(call sim_run,$(DV_BUILD)/spurs,$(DV_FILE_LISTS),$(CHECKER_FILES) $(DV_CPP),ost_tb,1,+test=spurs +seed=1 +lanes=16 +record_log2=$(SPUR_RECORD_LOG2) +capture=$(DV_BUILD)/spurs/capture)
+	python3 dv/scripts/spurs.py $(DV_BUILD)/spurs/capture.before.txt $(DV_BUILD)/spurs/capture.after.txt
+
+.PHONY: spurs-acceptance

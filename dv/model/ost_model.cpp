@@ -1,0 +1,487 @@
+#include "ost_model.h"
+
+#include <algorithm>
+
+namespace ost {
+
+namespace {
+
+constexpr int64_t kEntryMax = 65535;
+constexpr int64_t kWidthMax = (int64_t{1} << 17) - 1;
+constexpr uint32_t kFractionMax = (1u << kFractionBits) - 1;
+constexpr uint32_t kBinMax = 0xFFFFFFFFu;
+
+int64_t clamp64(int64_t value, int64_t low, int64_t high) {
+  return std::min(std::max(value, low), high);
+}
+
+// floor of value / 2 for signed values
+int64_t floor_half(int64_t value) { return value >= 0 ? value / 2 : -((-value + 1) / 2); }
+
+}  // namespace
+
+uint16_t lfsr_next(uint16_t state) {
+  const uint16_t feedback = ((state >> 15) ^ (state >> 13) ^ (state >> 12) ^ (state >> 10)) & 1u;
+  return static_cast<uint16_t>((state << 1) | feedback);
+}
+
+bool is_permutation(const std::array<uint8_t, kModelLanes>& order) {
+  std::array<bool, kModelLanes> seen{};
+  for (uint8_t lane : order) {
+    if (lane >= kModelLanes || seen[lane]) return false;
+    seen[lane] = true;
+  }
+  return true;
+}
+
+uint32_t match_fraction(uint64_t num, uint64_t reference_bin) {
+  if (reference_bin == 0) return kFractionMax;
+  const uint64_t quotient = (num << (kFractionBits - 1)) / reference_bin;
+  return static_cast<uint32_t>(std::min<uint64_t>(kFractionMax, quotient));
+}
+
+int32_t curve_entry(const std::vector<int32_t>& curve, bool curve_valid, int j, uint32_t f) {
+  auto level = [&](int code) -> int64_t {
+    return curve_valid ? curve[code] : int64_t{32} * code - 16;
+  };
+  const int64_t lower = level(j);
+  const int64_t upper = j < kEntries - 1 ? level(j + 1) : lower + 32;
+  const int64_t width = clamp64(upper - lower, 0, kWidthMax);
+  const int64_t value = lower + ((static_cast<int64_t>(f) * width) >> kFractionBits);
+  return static_cast<int32_t>(clamp64(floor_half(value + 1), 0, kEntryMax));
+}
+
+Model::Model() { reset(); }
+
+void Model::reset() {
+  for (auto& table : tables_)
+    for (int code = 0; code < kEntries; ++code) table[code] = static_cast<uint16_t>(16 * code);
+  for (int lane = 0; lane < kModelLanes; ++lane) {
+    map_[lane] = lane;
+    lane_generation_[lane] = 0;
+    order_[lane] = static_cast<uint8_t>(lane);
+  }
+  spare_ = kModelLanes;
+  spare_state_ = kSpareFree;
+  spare_lane_ = 0;
+  generation_ = 0;
+  commit_index_ = 0;
+  commits_ = 0;
+  armed_ = Armed();
+  pulse_since_word_ = false;
+  command_pending_ = false;
+  command_result_ = 0;
+  overrange_mode_ = 0;
+  order_pending_ = false;
+  history_.clear();
+  queue_.clear();
+  limits_ = Limits();
+  curve_valid_ = false;
+  curve_.assign(kEntries, 0);
+}
+
+int Model::handled_code(int code, bool overrange) const {
+  if (overrange_mode_ == 1 && overrange) return (code & 0x800) ? 4095 : 0;
+  return code;
+}
+
+bool Model::order_apply(const std::array<uint8_t, kModelLanes>& order, int64_t effective_cycle) {
+  if (!is_permutation(order)) return false;
+  pending_order_ = order;
+  order_pending_ = true;
+  order_cycle_ = effective_cycle;
+  return true;
+}
+
+void Model::take(int64_t cycle, const std::array<uint16_t, kModelLanes>& raw_code, uint16_t overrange,
+                 bool boundary) {
+  if (order_pending_ && cycle >= order_cycle_) {
+    order_ = pending_order_;
+    order_pending_ = false;
+  }
+  Word word;
+  for (int lane = 0; lane < kModelLanes; ++lane)
+    word.code[lane] = static_cast<uint16_t>(handled_code(raw_code[lane], (overrange >> lane) & 1));
+  word.overrange = overrange;
+  word.order = order_;
+  word.cycle = cycle;
+  word.boundary = boundary;
+  word.pulse_before = pulse_since_word_;
+  pulse_since_word_ = false;
+  const uint64_t index = history_.size();
+  history_.push_back(word);
+  queue_.push_back(index);
+
+  if (command_pending_ && command_cycle_ == cycle) run_command(false);
+  select_word(cycle, index, boundary);
+  if (command_pending_ && command_cycle_ == cycle) run_command(true);
+}
+
+// commit word selection of a host-armed commit
+void Model::select_word(int64_t cycle, uint64_t index, bool boundary) {
+  if (!armed_.active || !armed_.exact || armed_.selected || cycle < armed_.arm_cycle) return;
+  bool select = true;
+  if (armed_.policy == 1) {
+    const bool timed_out = armed_.timeout != 0 && cycle >= armed_.arm_cycle + armed_.timeout;
+    select = boundary || armed_.remembered || timed_out;
+  }
+  if (select) {
+    armed_.selected = true;
+    armed_.selected_index = index;
+  }
+}
+
+void Model::idle_cycle(int64_t cycle, bool boundary) {
+  if (command_pending_ && command_cycle_ == cycle) run_command(false);
+  if (boundary) pulse_since_word_ = true;
+  if (armed_.active && armed_.exact && !armed_.selected && armed_.policy == 1 && boundary &&
+      cycle >= armed_.arm_cycle)
+    armed_.remembered = true;
+  if (command_pending_ && command_cycle_ == cycle) run_command(true);
+}
+
+void Model::schedule_command(int kind, int lane, int policy, uint32_t timeout,
+                             int64_t command_cycle) {
+  command_pending_ = true;
+  command_kind_ = kind;
+  command_lane_ = lane;
+  command_policy_ = policy;
+  command_timeout_ = timeout;
+  command_cycle_ = command_cycle;
+}
+
+// arming comes before the selection of its cycle, a cancel after it
+void Model::run_command(bool after_selection) {
+  const bool is_cancel = command_kind_ == kCommandCancel;
+  if (is_cancel != after_selection) return;
+  command_pending_ = false;
+  switch (command_kind_) {
+    case kCommandClaim: command_result_ = command_claim(); break;
+    case kCommandRelease: command_result_ = command_release(); break;
+    case kCommandDiscard: command_result_ = command_discard(); break;
+    case kCommandCommit:
+      command_result_ =
+          command_commit(command_lane_, command_policy_, command_cycle_, command_timeout_);
+      break;
+    case kCommandRevert:
+      command_result_ = command_revert(command_policy_, command_cycle_, command_timeout_);
+      break;
+    default: command_result_ = command_cancel(); break;
+  }
+}
+
+int64_t Model::oldest_cycle() const {
+  return queue_.empty() ? -1 : history_[queue_.front()].cycle;
+}
+
+int Model::output(int64_t cycle, bool marker) {
+  if (queue_.empty()) return kOutputNoWord;
+  const uint64_t index = queue_.front();
+  queue_.pop_front();
+  const Word& word = history_[index];
+  out_latency_ = cycle - word.cycle;
+  out_index_ = index;
+
+  int error = kOutputOk;
+  const bool expected_here = armed_.active && armed_.exact && armed_.selected &&
+                             armed_.selected_index == index;
+  if (marker) {
+    if (!armed_.active) {
+      error = kOutputUnexpectedMarker;
+    } else {
+      if (armed_.exact && !expected_here) error = kOutputWrongMarkerWord;
+      if (!armed_.exact && armed_.policy == 1 && !word.boundary && !word.pulse_before)
+        error = kOutputWrongMarkerWord;
+      install(armed_.lane);
+      commit_index_ = index;
+      armed_ = Armed();
+    }
+  } else if (expected_here) {
+    error = kOutputMissingMarker;
+  }
+
+  for (int slot = 0; slot < kModelLanes; ++slot) {
+    const int lane = word.order[slot];
+    out_slot_[slot] = tables_[map_[lane]][word.code[lane]];
+    out_overrange_[slot] = (word.overrange >> lane) & 1;
+  }
+  out_generation_ = generation_;
+  return error;
+}
+
+uint32_t Model::table_word(int table, int word) const {
+  return static_cast<uint32_t>(tables_[table][2 * word]) |
+         (static_cast<uint32_t>(tables_[table][2 * word + 1]) << 16);
+}
+
+void Model::install(int lane) {
+  const int retired = map_[lane];
+  map_[lane] = spare_;
+  spare_ = retired;
+  spare_state_ = kSparePrevious;
+  spare_lane_ = lane;
+  generation_ = (generation_ + 1) & 0xFFFF;
+  lane_generation_[lane] = generation_;
+  ++commits_;
+}
+
+int Model::arm(int kind, int lane, int policy, int64_t arm_cycle, uint32_t timeout) {
+  armed_ = Armed();
+  armed_.active = true;
+  armed_.kind = kind;
+  armed_.lane = lane;
+  armed_.previous_state = spare_state_;
+  armed_.exact = true;
+  armed_.policy = policy;
+  armed_.arm_cycle = arm_cycle;
+  armed_.timeout = timeout;
+  spare_state_ = kSpareArmed;
+  if (kind == kArmHost) spare_lane_ = lane;
+  return kCommandOk;
+}
+
+int Model::command_claim() {
+  if (spare_state_ != kSpareFree && spare_state_ != kSparePrevious && spare_state_ != kSpareHost)
+    return kCommandNotAllowed;
+  spare_state_ = kSpareHost;
+  return kCommandOk;
+}
+
+int Model::command_release() {
+  if (spare_state_ != kSpareHost) return kCommandNotAllowed;
+  spare_state_ = kSpareFree;
+  return kCommandOk;
+}
+
+int Model::command_discard() {
+  if (spare_state_ != kSpareReady) return kCommandNotAllowed;
+  spare_state_ = kSpareFree;
+  return kCommandOk;
+}
+
+int Model::command_commit(int lane, int policy, int64_t arm_cycle, uint32_t timeout) {
+  if (armed_.active) return kCommandNotAllowed;
+  const bool from_host = spare_state_ == kSpareHost;
+  const bool from_ready = spare_state_ == kSpareReady && spare_lane_ == lane;
+  if (!from_host && !from_ready) return kCommandNotAllowed;
+  return arm(kArmHost, lane, policy, arm_cycle, timeout);
+}
+
+int Model::command_revert(int policy, int64_t arm_cycle, uint32_t timeout) {
+  if (armed_.active || spare_state_ != kSparePrevious) return kCommandNotAllowed;
+  return arm(kArmRevert, spare_lane_, policy, arm_cycle, timeout);
+}
+
+// a build commit is armed without a known arming cycle, so the caller makes sure it cannot be
+// selected before the cancel
+int Model::command_cancel() {
+  if (!armed_.active || armed_.selected) return kCommandNotAllowed;
+  spare_state_ = armed_.previous_state;
+  armed_ = Armed();
+  return kCommandOk;
+}
+
+bool Model::host_write(int table, int word, uint32_t data) {
+  if (table != spare_) return false;
+  if (spare_state_ != kSpareFree && spare_state_ != kSparePrevious && spare_state_ != kSpareHost)
+    return false;
+  spare_state_ = kSpareHost;
+  tables_[table][2 * word] = static_cast<uint16_t>(data & 0xFFFF);
+  tables_[table][2 * word + 1] = static_cast<uint16_t>(data >> 16);
+  return true;
+}
+
+void Model::set_hist(int select, int bin, uint32_t count) {
+  (select ? hist_r_ : hist_t_)[bin] = count;
+}
+
+bool Model::accumulate(uint64_t record_index, int record_log2, int target, uint16_t seed) {
+  const uint64_t words = uint64_t{1} << record_log2;
+  if (record_index + words > history_.size()) return false;
+  hist_t_.fill(0);
+  hist_r_.fill(0);
+  stats_ = Stats();
+  uint16_t state = seed;
+  for (uint64_t n = 0; n < words; ++n) {
+    const Word& word = history_[record_index + n];
+    const int reference = state & (kModelLanes - 1);
+    const int target_code = word.code[target];
+    const int reference_code = word.code[reference];
+    ++stats_.eligible;
+    if (hist_t_[target_code] != kBinMax && hist_r_[reference_code] != kBinMax) {
+      ++hist_t_[target_code];
+      ++hist_r_[reference_code];
+      ++stats_.accepted;
+      if ((word.overrange >> target) & 1) ++stats_.overrange;
+    }
+    state = lfsr_next(state);
+  }
+  return true;
+}
+
+int Model::statistics() {
+  Stats& s = stats_;
+  const uint64_t total = s.accepted;
+  uint64_t cumulative_t = 0;
+  uint64_t cumulative_r = 0;
+  s.dist = 0;
+  s.first_t = s.last_t = s.first_r = s.last_r = -1;
+  for (int k = 0; k < kEntries; ++k) {
+    if (hist_t_[k]) {
+      if (s.first_t < 0) s.first_t = k;
+      s.last_t = k;
+    }
+    if (hist_r_[k]) {
+      if (s.first_r < 0) s.first_r = k;
+      s.last_r = k;
+    }
+    cumulative_t += hist_t_[k];
+    cumulative_r += hist_r_[k];
+    const uint64_t gap =
+        cumulative_t > cumulative_r ? cumulative_t - cumulative_r : cumulative_r - cumulative_t;
+    s.dist = std::max(s.dist, gap);
+  }
+  s.width_r = s.first_r < 0 ? 0 : s.last_r - s.first_r + 1;
+
+  // span without the tails of t counts at each end
+  s.tail = std::max<uint64_t>(1, (total * limits_.tail) >> 16);
+  s.k_lo = kEntries;
+  s.k_hi = -1;
+  uint64_t below = 0;
+  for (int k = 0; k < kEntries; ++k) {
+    if (below >= s.tail) {
+      s.k_lo = k;
+      break;
+    }
+    below += hist_t_[k];
+  }
+  uint64_t through = 0;
+  for (int k = 0; k < kEntries; ++k) {
+    through += hist_t_[k];
+    if (total >= through && total - through >= s.tail) s.k_hi = k;
+  }
+  s.zero_in_span = false;
+  s.low_in_span = false;
+  if (s.first_t >= 0 && s.k_lo <= s.k_hi) {
+    for (int k = s.k_lo; k <= s.k_hi; ++k) {
+      if (hist_t_[k] == 0) s.zero_in_span = true;
+      if (hist_t_[k] < limits_.min_bin) s.low_in_span = true;
+    }
+  }
+
+  if ((s.overrange << 16) > uint64_t{limits_.clip} * total) return kResultClipping;
+  if (s.width_r < static_cast<int>(limits_.min_span) || s.first_t < 0 || s.k_lo > s.k_hi)
+    return kResultAmplitudeLow;
+  if ((s.dist << 16) > uint64_t{limits_.dist} * total) return kResultToneLocked;
+  if (s.zero_in_span) return kResultMissingCode;
+  if (s.low_in_span) return kResultLowBinCount;
+  return kResultOk;
+}
+
+int Model::build(int target) {
+  const Stats& s = stats_;
+
+  // matching with two pointers over the cumulative counts
+  std::array<uint64_t, kEntries> cumulative_t{};
+  std::array<uint64_t, kEntries> cumulative_r{};
+  uint64_t sum_t = 0;
+  uint64_t sum_r = 0;
+  for (int k = 0; k < kEntries; ++k) {
+    sum_t += hist_t_[k];
+    sum_r += hist_r_[k];
+    cumulative_t[k] = sum_t;
+    cumulative_r[k] = sum_r;
+  }
+  new_entry_.fill(0);
+  int j = 0;
+  for (int k = s.k_lo; k <= s.k_hi; ++k) {
+    const uint64_t below_t = k > 0 ? cumulative_t[k - 1] : 0;
+    const uint64_t centre = 2 * below_t + hist_t_[k];
+    while (j < kEntries - 1 && 2 * cumulative_r[j] <= centre) ++j;
+    const uint64_t below_r = j > 0 ? cumulative_r[j - 1] : 0;
+    const uint64_t num = centre - 2 * below_r;
+    const uint32_t f = match_fraction(num, hist_r_[j]);
+    new_entry_[k] = curve_entry(curve_, curve_valid_, j, f);
+  }
+
+  // carried-over entries
+  const auto& current = tables_[map_[target]];
+  std::array<int64_t, kEntries> carried{};
+  const int64_t shift_lo = int64_t{new_entry_[s.k_lo]} - current[s.k_lo];
+  const int64_t shift_hi = int64_t{new_entry_[s.k_hi]} - current[s.k_hi];
+  for (int k = 0; k < kEntries; ++k) {
+    if (k < s.k_lo)
+      carried[k] = clamp64(current[k] + shift_lo, 0, kEntryMax);
+    else if (k > s.k_hi)
+      carried[k] = clamp64(current[k] + shift_hi, 0, kEntryMax);
+    else
+      carried[k] = new_entry_[k];
+  }
+
+  // monotonic clamp and final checks
+  bool non_monotonic = false;
+  built_[0] = static_cast<int32_t>(carried[0]);
+  for (int k = 1; k < kEntries; ++k) {
+    if (carried[k] >= built_[k - 1]) {
+      built_[k] = static_cast<int32_t>(carried[k]);
+    } else if (built_[k - 1] - carried[k] <= limits_.clamp) {
+      built_[k] = built_[k - 1];
+    } else {
+      non_monotonic = true;
+      built_[k] = static_cast<int32_t>(carried[k]);
+    }
+  }
+  if (non_monotonic) return kResultNonMonotonic;
+  for (int k = s.k_lo; k <= s.k_hi; ++k) {
+    const int64_t error = int64_t{built_[k]} - 16 * k;
+    if (error > limits_.inl || -error > limits_.inl) return kResultInlLimit;
+  }
+  return kResultOk;
+}
+
+int Model::calibrate(uint64_t record_index, int record_log2, int target, uint16_t seed,
+                     bool claim_ok) {
+  if (!accumulate(record_index, record_log2, target, seed)) return -1;
+  int result = statistics();
+  if (result != kResultOk) return result;
+  if (!claim_ok) return kResultSpareBusy;
+
+  // a refused build leaves its claimed spare FREE
+  result = build(target);
+  if (result != kResultOk) spare_state_ = kSpareFree;
+  return result;
+}
+
+// histograms loaded from elsewhere, then the statistics pass and the build
+int Model::solve_loaded(int target) {
+  int result = statistics();
+  if (result != kResultOk) return result;
+  result = build(target);
+  if (result != kResultOk) spare_state_ = kSpareFree;
+  return result;
+}
+
+// an armed commit whose word is not selected is disarmed
+void Model::calibration_reset() {
+  if (!armed_.active || armed_.selected) return;
+  if (armed_.kind == kArmBuild)
+    spare_state_ = kSpareFree;
+  else
+    spare_state_ = armed_.previous_state;
+  armed_ = Armed();
+}
+
+void Model::arm_build(int target, int policy) {
+  for (int code = 0; code < kEntries; ++code)
+    tables_[spare_][code] = static_cast<uint16_t>(built_[code]);
+  armed_ = Armed();
+  armed_.active = true;
+  armed_.kind = kArmBuild;
+  armed_.lane = target;
+  armed_.previous_state = kSpareReady;
+  armed_.policy = policy;
+  spare_state_ = kSpareArmed;
+  spare_lane_ = target;
+}
+
+}  // namespace ost

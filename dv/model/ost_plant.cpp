@@ -1,0 +1,143 @@
+#include "ost_plant.h"
+
+#include <algorithm>
+#include <cmath>
+
+namespace ost {
+
+uint64_t Random::next() {
+  state_ += 0x9E3779B97F4A7C15ull;
+  uint64_t z = state_;
+  z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
+  z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
+  return z ^ (z >> 31);
+}
+
+double Random::uniform() { return static_cast<double>(next() >> 11) * 0x1.0p-53; }
+
+uint32_t Random::below(uint32_t limit) {
+  return static_cast<uint32_t>((next() >> 32) * limit >> 32);
+}
+
+double Random::gaussian() {
+  if (spare_valid_) {
+    spare_valid_ = false;
+    return spare_;
+  }
+  double u1 = uniform();
+  double u2 = uniform();
+  if (u1 < 1e-300) u1 = 1e-300;
+  const double radius = std::sqrt(-2.0 * std::log(u1));
+  spare_ = radius * std::sin(2.0 * M_PI * u2);
+  spare_valid_ = true;
+  return radius * std::cos(2.0 * M_PI * u2);
+}
+
+Plant::Plant() { reset(1); }
+
+void Plant::reset(uint64_t seed) {
+  random_.seed(seed);
+  for (int lane = 0; lane < kLanes; ++lane) set_ideal(lane);
+  signal_ = Signal();
+  noise_rms_ = 0.0;
+  word_ = 0;
+  code_.fill(0);
+  overrange_.fill(false);
+}
+
+void Plant::finish_levels(int lane, const std::vector<double>& inl) {
+  SubAdc& adc = adc_[lane];
+  adc.level.assign(kCodes, 0.0);
+  adc.inl_peak = 0.0;
+  // keep every code at least 0.3 LSB wide so that steps never swallow a code
+  for (int k = 1; k < kCodes; ++k) {
+    double level = k - 0.5 + inl[k];
+    if (k > 1) level = std::max(level, adc.level[k - 1] + 0.3);
+    adc.level[k] = level;
+    adc.inl_peak = std::max(adc.inl_peak, std::fabs(level - (k - 0.5)));
+  }
+}
+
+void Plant::set_ideal(int lane) {
+  adc_[lane].offset = 0.0;
+  adc_[lane].gain = 1.0;
+  finish_levels(lane, std::vector<double>(kCodes, 0.0));
+}
+
+void Plant::set_random_inl(int lane, double peak_lsb, bool with_steps) {
+  std::vector<double> inl(kCodes, 0.0);
+  const double bow = (2.0 * random_.uniform() - 1.0) * peak_lsb;
+  const double second = (2.0 * random_.uniform() - 1.0) * peak_lsb * 0.3;
+  std::array<int, 3> step_code{};
+  std::array<double, 3> step_size{};
+  const int steps = with_steps ? 3 : 0;
+  for (int i = 0; i < steps; ++i) {
+    step_code[i] = 256 + static_cast<int>(random_.below(kCodes - 512));
+    step_size[i] = (2.0 * random_.uniform() - 1.0) * peak_lsb * 0.5;
+  }
+  for (int k = 1; k < kCodes; ++k) {
+    const double x = static_cast<double>(k) / kCodes;
+    double value = bow * std::sin(M_PI * x) + second * std::sin(2.0 * M_PI * x);
+    for (int i = 0; i < steps; ++i)
+      if (k >= step_code[i]) value += step_size[i];
+    inl[k] = std::clamp(value, -peak_lsb, peak_lsb);
+  }
+  finish_levels(lane, inl);
+}
+
+// code never comes out: its upper level moves down onto its lower one
+void Plant::set_missing_code(int lane, int code) {
+  if (code < 1 || code >= kMaxCode) return;
+  SubAdc& adc = adc_[lane];
+  const double low = adc.level[code];
+  adc.level[code + 1] = low;
+}
+
+void Plant::convert(int lane, double value, int& code, bool& overrange) {
+  const SubAdc& adc = adc_[lane];
+  double x = (value - 2047.5) * adc.gain + 2047.5 + adc.offset;
+  if (noise_rms_ > 0.0) x += noise_rms_ * random_.gaussian();
+  overrange = x < -0.5 || x > kMaxCode + 0.5;
+  const auto first = adc.level.begin() + 1;
+  code = static_cast<int>(std::upper_bound(first, adc.level.end(), x) - first);
+}
+
+double Plant::analog(int lane) {
+  const double t = static_cast<double>(word_ * kLanes + lane);
+  switch (signal_.kind) {
+    case kSignalUniform:
+      return signal_.low + (signal_.high - signal_.low) * random_.uniform();
+    case kSignalMultiTone: {
+      double sum = 0.0;
+      for (int i = 0; i < signal_.tones; ++i)
+        sum += std::sin(2.0 * M_PI * signal_.tone_frequency[i] * t + signal_.tone_phase[i]);
+      return signal_.center + signal_.amplitude * sum / signal_.tones;
+    }
+    case kSignalSine:
+      return signal_.center +
+             signal_.amplitude * std::sin(2.0 * M_PI * signal_.frequency * t + signal_.phase);
+    default:
+      return 0.0;
+  }
+}
+
+void Plant::step() {
+  for (int lane = 0; lane < kLanes; ++lane) {
+    if (signal_.kind == kSignalConstant) {
+      code_[lane] = signal_.constant;
+      overrange_[lane] = false;
+    } else if (signal_.kind == kSignalRawCodes) {
+      code_[lane] = static_cast<int>(random_.below(kCodes));
+      overrange_[lane] = random_.uniform() < signal_.overrange_probability;
+    } else {
+      int code = 0;
+      bool overrange = false;
+      convert(lane, analog(lane), code, overrange);
+      code_[lane] = code;
+      overrange_[lane] = overrange;
+    }
+  }
+  ++word_;
+}
+
+}  // namespace ost

@@ -1,0 +1,981 @@
+// identity tables, latency 6 and the first word taken in init cycle 2048
+task automatic test_identity();
+  longint command_cycle;
+  int mode;
+  logic [31:0] status;
+  longint count;
+  mode = seed & 1;
+  plant_raw_codes(50_000);
+  valid_percent = 100;
+
+  // register accesses complete at once during the init sweep
+  wait_cycles(2);
+  reg_check(REG_ID, 32'h4F53_5443, '1, "ID");
+  reg_check(REG_PARAMS, {2'd0, 6'(BIN_W), 8'(LANES + 1), 8'(CODE_W), 8'(LANES)}, '1, "PARAMS");
+  reg_read(REG_STATUS, status);
+  if (!status[STATUS_INIT_BUSY]) fail("STATUS.INIT_BUSY low during the init sweep");
+  reg_write(REG_OVR_CTRL, mode);
+  model_set_overrange_mode(mode);
+  reg_check(REG_ORDER_ACTIVE0, 32'h7654_3210, '1, "ORDER_ACTIVE0");
+  reg_check(REG_ORDER_ACTIVE1, 32'hFEDC_BA98, '1, "ORDER_ACTIVE1");
+  reg_check(REG_ORDER_PENDING0, 32'h7654_3210, '1, "ORDER_PENDING0");
+  reg_check(REG_LANE_MASK, 32'hFFFF, '1, "LANE_MASK");
+  reg_check(REG_RECORD_LOG2, 28, '1, "RECORD_LOG2");
+  reg_check(REG_LIM_TAIL, 32'h40, '1, "LIM_TAIL");
+  reg_check(REG_LFSR_SEED, 32'hACE1, '1, "LFSR_SEED");
+  reg_check(REG_ACK_TIMEOUT, 32'h0100_0000, '1, "ACK_TIMEOUT");
+  reg_check(REG_LIM_MIN_SPAN, 256, '1, "LIM_MIN_SPAN");
+  check_map();
+
+  // spare commands wait for the end of the sweep
+  command(1 << CMD_CLAIM, 2, command_cycle);
+  command(1 << CMD_RELEASE, 2, command_cycle);
+  reg_check(REG_STATUS, 32'h4010_0000, 32'h401F_7000, "STATUS after commands in the sweep");
+
+  while (init_cycle() < SWEEP_CYCLES + 200) @(posedge clk);
+  reg_read(REG_STATUS, status);
+  if (status[STATUS_INIT_BUSY]) fail("STATUS.INIT_BUSY high after the init sweep");
+  if (first_output_cycle != SWEEP_CYCLES + OUTPUT_LATENCY)
+    fail($sformatf(
+         "first output in init cycle %0d, expected %0d",
+         first_output_cycle,
+         SWEEP_CYCLES + OUTPUT_LATENCY
+         ));
+
+  // gaps in the traffic
+  valid_percent = 85;
+  wait_cycles(3000);
+  valid_percent = 0;
+  wait_cycles(2 * int'(OUTPUT_LATENCY));
+  read_wide(REG_WORD_INDEX_LO, count);
+  if (count != model_word_count())
+    fail($sformatf("WORD_INDEX %0d, words taken %0d", count, model_word_count()));
+  check_map();
+  valid_percent = 100;
+  wait_cycles(500);
+endtask
+
+// relative calibration of one sub-ADC under broadband input, with a 2^17-word record
+task automatic test_relcal_one_lane();
+  int lane;
+  int result;
+  inl_plant(3000, 1'b1, 300);
+  plant_uniform(1_000_000, 1_800_000);
+  valid_percent = 97;
+  wait_init_done();
+  lane = setup_draw(LANES);
+  calibrate_lane(lane, 17, random_seed(), result);
+  if (result != int'(RESULT_OK))
+    fail($sformatf("the model refused the calibration with %0d", result));
+  wait_cycles(2000);
+endtask
+
+// the same code on every clock, 2^12-word record
+task automatic test_same_code();
+  int code;
+  int lane;
+  int result;
+  longint count;
+  code = 1 + setup_draw(4094);
+  plant_constant(code);
+  wait_init_done();
+  lane = setup_draw(LANES);
+  calibrate_lane(lane, 12, random_seed(), result);
+  if (result != int'(RESULT_AMPLITUDE_LOW))
+    fail($sformatf("model result %0d, expected AMPLITUDE_LOW", result));
+  if (model_hist_bin(0, code) != 4096 || model_hist_bin(1, code) != 4096)
+    fail("model histograms do not hold 2^12 in the bin");
+  check_hist_bins(0, code - 2, code + 2);
+  check_hist_bins(1, code - 2, code + 2);
+  check_hist_bins(0, 0, 0);
+  check_hist_bins(1, 4095, 4095);
+  read_wide(REG_ACCEPTED_LO, count);
+  if (count != 4096) fail($sformatf("ACCEPTED %0d", count));
+endtask
+
+// order change during accumulation, 2^14-word record
+task automatic test_order_change();
+  int lane;
+  int lfsr_seed;
+  int result;
+  longint command_cycle;
+  logic [31:0] status;
+  logic [3:0] order[LANES];
+  logic [31:0] pending[2];
+  inl_plant(2000, 1'b0, 300);
+  plant_uniform(1_500_000, 1_900_000);
+  valid_percent = 95;
+  wait_init_done();
+  lane = setup_draw(LANES);
+  lfsr_seed = random_seed();
+  start_calibration(lane, 14, lfsr_seed, 0);
+  poll_state(SEQ_ACCUMULATE, status);
+  if (status[3:0] != SEQ_ACCUMULATE) fail("accumulation not seen");
+  wait_cycles(1000);
+
+  // a repeated sub-ADC is refused
+  reg_write(REG_ORDER_PENDING0, 32'h7654_3211);
+  command(1 << CMD_ORDER_APPLY, 3, command_cycle);
+  reg_check(REG_ORDER_ACTIVE0, 32'h7654_3210, '1, "ORDER_ACTIVE0 after refusal");
+
+  // random permutation
+  for (int slot = 0; slot < LANES; slot++) order[slot] = 4'(slot);
+  for (int slot = LANES - 1; slot > 0; slot--) begin
+    int other;
+    logic [3:0] swap;
+    other = setup_draw(slot + 1);
+    swap = order[slot];
+    order[slot] = order[other];
+    order[other] = swap;
+  end
+  pending[0] = '0;
+  pending[1] = '0;
+  for (int slot = 0; slot < 8; slot++) begin
+    pending[0][4*slot+:4] = order[slot];
+    pending[1][4*slot+:4] = order[slot+8];
+  end
+  reg_write(REG_ORDER_PENDING0, pending[0]);
+  reg_write(REG_ORDER_PENDING1, pending[1]);
+  command(1 << CMD_ORDER_APPLY, 0, command_cycle);
+  note($sformatf("ORDER_APPLY command cycle %0d", command_cycle));
+  trace_words = 8;
+  if (model_order_apply(int'(pending[0]), int'(pending[1]), command_cycle) == 0)
+    fail("model refused the permutation");
+  reg_check(REG_ORDER_ACTIVE0, pending[0], '1, "ORDER_ACTIVE0");
+  reg_check(REG_ORDER_ACTIVE1, pending[1], '1, "ORDER_ACTIVE1");
+
+  finish_calibration(lane, 14, lfsr_seed, result);
+  note($sformatf("calibration across the order change gave result %0d", result));
+  check_hist_bins(0, 1490, 1910);
+  check_hist_bins(1, 1490, 1910);
+  for (int i = 0; i < 16; i++) begin
+    int bin;
+    bin = setup_draw(4096);
+    check_hist_bins(i & 1, bin, bin);
+  end
+endtask
+
+// a sub-ADC 2 LSB off the others, on a span that leaves out both ends, with a 2^17-word record
+task automatic test_seams();
+  int lane;
+  int result;
+  int low;
+  int high;
+  int step;
+  inl_plant(1000, 1'b0, 300);
+  plant_uniform(1_000_000, 1_800_000);
+  lane = setup_draw(LANES);
+  plant_offset(lane, setup_draw(2) != 0 ? 2000 : -2000);
+  valid_percent = 100;
+  wait_init_done();
+  calibrate_lane(lane, 17, random_seed(), result);
+  if (result != int'(RESULT_OK))
+    fail($sformatf("the model refused the calibration with %0d", result));
+  low  = model_span_low();
+  high = model_span_high();
+  if (low < 990 || high > 1810) fail($sformatf("span %0d to %0d", low, high));
+  step = model_entry(model_map(lane), low) - model_entry(model_map(lane), low - 1);
+  if (step < 0 || step > 32) fail($sformatf("low seam step %0d", step));
+  step = model_entry(model_map(lane), high + 1) - model_entry(model_map(lane), high);
+  if (step < 0 || step > 32) fail($sformatf("high seam step %0d", step));
+  wait_cycles(1000);
+endtask
+
+// reset to first output, window access during the sweep and the histogram clear
+task automatic test_clear_timing();
+  logic [31:0] data;
+  bit error;
+  longint record_index;
+  longint record_cycle;
+  longint done_cycle;
+  int lanes[2];
+  int codes[2];
+  int lfsr_seed;
+  int result;
+  codes[0] = 1 + setup_draw(2000);
+  codes[1] = 2100 + setup_draw(1990);
+  lanes[0] = setup_draw(LANES);
+  lanes[1] = (lanes[0] + 1 + setup_draw(LANES - 1)) % LANES;
+  plant_constant(codes[0]);
+  valid_percent = 100;
+
+  // a window read waits for the sweep
+  wait_cycles(20);
+  reg_write(REG_TABLE_SEL, 5);
+  apb_transfer(1'b0, TABLE_WINDOW + 16'h0004, '0, 4'h0, 1'b0, data, error);
+  done_cycle = init_cycle();
+  if (error) fail("window read in the sweep gave pslverr");
+  if (done_cycle < SWEEP_CYCLES || done_cycle > SWEEP_CYCLES + longint'(TABLE_READ_BOUND))
+    fail($sformatf("window read in the sweep completed in init cycle %0d", done_cycle));
+  if (data !== 32'h0030_0020) fail($sformatf("table 5 word 1 = 0x%08h after the sweep", data));
+  note($sformatf("window read during the sweep completed in init cycle %0d", done_cycle));
+  wait_init_done();
+  if (first_output_cycle != SWEEP_CYCLES + OUTPUT_LATENCY)
+    fail($sformatf("first output in init cycle %0d", first_output_cycle));
+
+  for (int run = 0; run < 2; run++) begin
+    plant_constant(codes[run]);
+    wait_cycles(20);
+    lfsr_seed = random_seed();
+    start_calibration(lanes[run], 10, lfsr_seed, 0);
+
+    // a histogram read during the clear
+    reg_write(REG_HIST_SEL, 0);
+    apb_transfer(1'b0, HIST_WINDOW + 16'(4 * codes[run]), '0, 4'h0, 1'b0, data, error);
+    if (longint'(last_waits) > CLEAR_CYCLES + longint'(HIST_READ_BOUND))
+      fail($sformatf("histogram read during the clear took %0d wait states", last_waits));
+    finish_calibration(lanes[run], 10, lfsr_seed, result);
+    if (result != int'(RESULT_AMPLITUDE_LOW))
+      fail($sformatf("constant code: model result %0d, expected AMPLITUDE_LOW", result));
+    read_wide(REG_RECORD_INDEX_LO, record_index);
+    record_cycle = model_word_cycle(record_index);
+    note($sformatf(
+         "record opened %0d cycles after the START command cycle", record_cycle - start_cycle));
+    if (record_cycle - start_cycle < CLEAR_CYCLES || record_cycle - start_cycle > CLEAR_CYCLES + 16)
+      fail($sformatf("record opened %0d cycles after START", record_cycle - start_cycle));
+    check_hist_bins(0, codes[run], codes[run]);
+    check_hist_bins(1, codes[run], codes[run]);
+    check_hist_bins(0, codes[0], codes[0]);
+    check_hist_bins(1, codes[0], codes[0]);
+  end
+endtask
+
+// rst_n alone in mid-traffic and in calibrations, then accesses in init cycle 0
+task automatic test_reset_mid_traffic();
+  logic [31:0] data;
+  logic [31:0] status;
+  bit error;
+  longint done_cycle;
+  int result;
+  int lane;
+  inl_plant(2000, 1'b0, 300);
+  plant_uniform(1_000_000, 1_300_000);
+  valid_percent = 90;
+  wait_init_done();
+
+  lane = setup_draw(LANES);
+  calibrate_lane(lane, 14, random_seed(), result);
+  if (result != int'(RESULT_OK))
+    fail($sformatf("the model refused the calibration with %0d", result));
+  wait_cycles(300);
+
+  // rst_n during accumulation, register access in init cycle 0
+  start_calibration((lane + 1) % LANES, 14, random_seed(), 0);
+  poll_state(SEQ_ACCUMULATE, status);
+  wait_cycles(500 + setup_draw(500));
+  block_reset(1 + setup_draw(4));
+  apb_transfer(1'b0, REG_GENERATION, '0, 4'h0, 1'b1, data, error);
+  if (last_waits != 0 || error)
+    fail($sformatf("register read in init cycle 0: %0d wait states, pslverr %0d", last_waits, error
+         ));
+  if (data !== 32'd0) fail($sformatf("GENERATION 0x%08h after rst_n", data));
+  reg_check(REG_STATUS, 32'h4010_0000, 32'hCF1F_7FFF, "STATUS after rst_n");
+  check_map();
+  wait_init_done();
+  wait_cycles(1000);
+
+  // rst_n during the solve, window access in init cycle 0. The boundary policy without pulses
+  // keeps a finished build from committing before the reset.
+  start_calibration((lane + 2) % LANES, 14, random_seed(), 1);
+  poll_state(SEQ_SOLVE, status);
+  if (status[3:0] != SEQ_SOLVE) note("solve not seen, reset after the calibration");
+  block_reset(1 + setup_draw(4));
+  apb_transfer(1'b0, TABLE_WINDOW + 16'h0008, '0, 4'h0, 1'b1, data, error);
+  done_cycle = init_cycle();
+  if (done_cycle < SWEEP_CYCLES || done_cycle > SWEEP_CYCLES + longint'(TABLE_READ_BOUND))
+    fail($sformatf("window read from init cycle 0 completed in init cycle %0d", done_cycle));
+  if (error || data !== 32'h0050_0040)
+    fail($sformatf("table 0 word 2 = 0x%08h, pslverr %0d after rst_n", data, error));
+  check_map();
+  wait_cycles(1000);
+
+  // calibration reset during accumulation
+  start_calibration(lane, 14, random_seed(), 0);
+  poll_state(SEQ_ACCUMULATE, status);
+  wait_cycles(200 + setup_draw(500));
+  reg_write(REG_CTRL, 1 << CTRL_CAL_RESET);
+  wait_idle(status);
+  if (status[11:8] != RESULT_RESET_ABORT)
+    fail($sformatf("STATUS.RESULT %0d after CAL_RESET, expected RESET_ABORT", status[11:8]));
+  check_map();
+  wait_cycles(1000);
+
+  // and the engine still calibrates
+  calibrate_lane(lane, 14, random_seed(), result);
+  if (result != int'(RESULT_OK))
+    fail($sformatf("the model refused the calibration with %0d", result));
+  wait_cycles(500);
+endtask
+
+// host load of the spare, immediate and boundary commits, revert and cancel
+task automatic test_host_commit();
+  logic [31:0] status;
+  longint index;
+  int lane;
+  int spare;
+  int commits;
+  plant_raw_codes(10_000);
+  valid_percent = 90;
+  wait_init_done();
+  lane = setup_draw(LANES);
+
+  // load a random table into the spare
+  host_command(KIND_RELEASE, 0);
+  host_command(KIND_CLAIM, 0);
+  spare = model_spare();
+  reg_write(REG_TABLE_SEL, 0);
+  reg_write_strobe(TABLE_WINDOW, 32'h1234_5678, 4'hF, 1'b1);
+  reg_write(REG_TABLE_SEL, spare);
+  reg_write_strobe(TABLE_WINDOW, 32'h1234_5678, 4'h3, 1'b1);
+  load_spare(TABLE_WORDS);
+  check_table(spare, 1);
+  check_map();
+
+  // immediate commit
+  set_policy(0, 0);
+  host_command(KIND_COMMIT, lane);
+  wait_cycles(100);
+  if (model_commits() != 1) fail("host commit not seen on the output");
+  check_map();
+  read_wide(REG_COMMIT_INDEX_LO, index);
+  if (index != model_commit_index()) fail("COMMIT_INDEX after host commit");
+
+  // revert at a boundary pulse
+  set_policy(1, 0);
+  boundary_permille = 4;
+  commits = model_commits();
+  host_command(KIND_REVERT, 0);
+  for (int i = 0; i < 100 && model_commits() == commits; i++) wait_cycles(100);
+  if (model_commits() == commits) fail("revert never committed");
+  check_map();
+
+  // boundary timeout without pulses
+  boundary_permille = 0;
+  set_policy(1, 100);
+  host_command(KIND_CLAIM, 0);
+  load_spare(8);
+  reg_write(REG_IRQ_STATUS, '1);
+  host_command(KIND_COMMIT, (lane + 3) % LANES);
+  wait_cycles(200);
+  if (model_commits() != 3) fail("timeout commit not seen");
+  reg_read(REG_IRQ_STATUS, status);
+  if (!status[3]) fail("IRQ_STATUS.BOUNDARY_TIMEOUT not set");
+  check_map();
+
+  // revert armed and cancelled
+  set_policy(1, 0);
+  host_command(KIND_REVERT, 0);
+  wait_cycles(50);
+  reg_read(REG_STATUS, status);
+  if (!status[STATUS_ARMED]) fail("STATUS.ARMED low with a revert armed");
+  host_command(KIND_CANCEL, 0);
+  reg_read(REG_STATUS, status);
+  if (status[STATUS_ARMED]) fail("STATUS.ARMED high after the cancel");
+  host_command(KIND_CANCEL, 0);
+  reg_write(REG_CMD, (1 << CMD_CLAIM) | (1 << CMD_RELEASE));
+  reg_check(REG_CMD_STATUS, 32'h104, 32'h10F, "CMD_STATUS after two command bits");
+  check_map();
+  wait_cycles(500);
+endtask
+
+// every refusal of the statistics pass and the build, each leaving the map and tables alone
+task automatic refusal_case(input int lane, input int record_log2, input int expected,
+                            input string name);
+  int result;
+  calibrate_lane(lane, record_log2, random_seed(), result);
+  if (result != expected)
+    fail($sformatf("%s: the model gave result %0d, not %0d", name, result, expected));
+  note($sformatf("%s: result %0d", name, result));
+endtask
+
+task automatic test_refusals();
+  int lane;
+  int result;
+  int commits;
+  int lfsr_seed;
+  logic [31:0] status;
+  inl_plant(1500, 1'b0, 300);
+  plant_uniform(1_000_000, 1_600_000);
+  valid_percent = 95;
+  wait_init_done();
+  lane = setup_draw(LANES);
+
+  plant_uniform(-30_000, 600_000);
+  refusal_case(lane, 12, int'(RESULT_CLIPPING), "clipping");
+
+  plant_uniform(1_000_000, 1_100_000);
+  refusal_case(lane, 12, int'(RESULT_AMPLITUDE_LOW), "small amplitude");
+
+  plant_sine(2_048_000, 1_000_000, 62_500);
+  plant_noise(1000);
+  refusal_case(lane, 12, int'(RESULT_TONE_LOCKED), "tone locked to fs/16");
+  plant_noise(300);
+
+  plant_uniform(1_000_000, 1_600_000);
+  plant_missing_code(lane, 1300);
+  refusal_case(lane, 13, int'(RESULT_MISSING_CODE), "missing code");
+  plant_random_inl(lane, 1500, 0);
+
+  set_limit(REG_LIM_MIN_BIN, 1000);
+  refusal_case(lane, 15, int'(RESULT_LOW_BIN_COUNT), "low bin count");
+  set_limit(REG_LIM_MIN_BIN, 1);
+
+  set_limit(REG_LIM_INL, 4);
+  refusal_case(lane, 15, int'(RESULT_INL_LIMIT), "INL limit");
+  set_limit(REG_LIM_INL, 'h80);
+
+  // the host claims the spare during the record
+  lfsr_seed = random_seed();
+  start_calibration(lane, 15, lfsr_seed, 0);
+  poll_state(SEQ_ACCUMULATE, status);
+  if (status[3:0] != SEQ_ACCUMULATE) fail("accumulation not seen");
+  host_command(KIND_CLAIM, 0);
+  claim_blocked = 1'b1;
+  finish_calibration(lane, 15, lfsr_seed, result);
+  claim_blocked = 1'b0;
+  if (result != int'(RESULT_SPARE_BUSY)) fail($sformatf("spare busy: model result %0d", result));
+  host_command(KIND_RELEASE, 0);
+
+  // a dip one step deeper than LIM_CLAMP in the current table, outside the span. The INL limit is
+  // opened so that the record's own spread cannot decide the outcome.
+  set_limit(REG_LIM_INL, 'h100);
+  host_command(KIND_CLAIM, 0);
+  load_spare_dip(3501, 5);
+  set_policy(0, 0);
+  commits = model_commits();
+  host_command(KIND_COMMIT, lane);
+  wait_cycles(50);
+  if (model_commits() != commits + 1) fail("dip table not committed");
+  refusal_case(lane, 15, int'(RESULT_NON_MONOTONIC), "non-monotonic");
+  set_limit(REG_LIM_CLAMP, 5);
+  refusal_case(lane, 15, int'(RESULT_OK), "dip within the clamp");
+  if (model_entry(model_map(lane), 3501) != model_entry(model_map(lane), 3500))
+    fail("dip not clamped");
+  wait_cycles(500);
+endtask
+
+// follows a round as the scheduler runs it, predicting each record as it closes, and writes STOP
+// after stop_after calibrations when that is nonzero
+task automatic follow_round(input int record_log2, input int lfsr_seed, input int stop_after,
+                            output int lanes_seen[$], output int accepted);
+  logic [31:0] status;
+  longint record_index;
+  longint last_record;
+  int lane;
+  int result;
+  last_record = -1;
+  accepted = 0;
+  lanes_seen = {};
+  do begin
+    wait_cycles(POLL_GAP);
+    reg_read(REG_STATUS, status);
+    if (status[3:0] inside {SEQ_STATS, SEQ_CLAIM, SEQ_SOLVE, SEQ_WAIT_COMMIT}) begin
+      read_wide(REG_RECORD_INDEX_LO, record_index);
+      if (record_index != last_record) begin
+        last_record = record_index;
+        lane = int'(status[7:4]);
+        lanes_seen.push_back(lane);
+        result = model_calibrate(record_index, record_log2, lane, lfsr_seed, 1);
+        if (result == int'(RESULT_OK)) begin
+          model_arm_build(lane, 0);
+          accepted++;
+        end
+        note($sformatf("lane %0d record at word %0d, result %0d", lane, record_index, result));
+        if (stop_after != 0 && lanes_seen.size() == stop_after) reg_write(REG_CTRL, 1 << CTRL_STOP);
+      end
+    end
+  end while (status[STATUS_BUSY]);
+  wait_cycles(4 * int'(OUTPUT_LATENCY));
+  if (int'(status[11:8]) != result)
+    fail($sformatf("last result %0d, model %0d", status[11:8], result));
+endtask
+
+// a round over four sub-ADCs with 2^16-word records
+task automatic test_round();
+  logic [15:0] mask;
+  logic [31:0] status;
+  int lanes_seen[$];
+  int accepted;
+  int lfsr_seed;
+  inl_plant(3000, 1'b1, 300);
+  plant_uniform(1_000_000, 1_600_000);
+  valid_percent = 97;
+  wait_init_done();
+  mask = '0;
+  while ($countones(mask) < 4) mask[setup_draw(LANES)] = 1'b1;
+  lfsr_seed = random_seed();
+  reg_write(REG_IRQ_ENABLE, 32'h3F);
+  reg_write(REG_RECORD_LOG2, 16);
+  reg_write(REG_LFSR_SEED, lfsr_seed);
+  reg_write(REG_LANE_MASK, 32'(mask));
+  reg_write(REG_CTRL, 1 << CTRL_START);
+  follow_round(16, lfsr_seed, 0, lanes_seen, accepted);
+
+  if (lanes_seen.size() != 4) fail($sformatf("%0d calibrations in the round", lanes_seen.size()));
+  for (int i = 0, int next = 0; i < lanes_seen.size(); i++) begin
+    while (next < LANES && !mask[next]) next++;
+    if (lanes_seen[i] != next)
+      fail($sformatf("calibration %0d on lane %0d, expected %0d", i, lanes_seen[i], next));
+    next++;
+  end
+  if (accepted != 4) fail($sformatf("the model accepted %0d of 4", accepted));
+  if (model_commits() != accepted)
+    fail($sformatf("%0d commits reached the output", model_commits()));
+  reg_read(REG_IRQ_STATUS, status);
+  if ((status & 32'h25) != 32'h25)
+    fail($sformatf(
+         "IRQ_STATUS 0x%02h after the round, CAL_DONE, COMMIT, ROUND_DONE expected", status));
+  if (!irq) fail("irq low with events enabled");
+  reg_write(REG_IRQ_STATUS, '1);
+  wait_cycles(2);
+  if (irq) fail("irq still high after IRQ_STATUS was cleared");
+  check_map();
+  foreach (lanes_seen[i]) check_table(model_map(lanes_seen[i]), 1);
+endtask
+
+// continuous rounds over two sub-ADCs with 2^12-word records, stopped in the fifth calibration
+task automatic test_continuous();
+  logic [15:0] mask;
+  int lanes_seen[$];
+  int accepted;
+  int lfsr_seed;
+  inl_plant(1000, 1'b0, 300);
+  plant_uniform(1_000_000, 1_300_000);
+  valid_percent = 97;
+  wait_init_done();
+  mask = '0;
+  while ($countones(mask) < 2) mask[setup_draw(LANES)] = 1'b1;
+  lfsr_seed = random_seed();
+  reg_write(REG_RECORD_LOG2, 12);
+  reg_write(REG_LFSR_SEED, lfsr_seed);
+  reg_write(REG_LANE_MASK, 32'(mask));
+  reg_write(REG_CTRL, (1 << CTRL_START) | (1 << CTRL_CONTINUOUS));
+  follow_round(12, lfsr_seed, 5, lanes_seen, accepted);
+  if (lanes_seen.size() != 5)
+    fail($sformatf("%0d calibrations before STOP took effect, expected 5", lanes_seen.size()));
+  if (model_commits() != accepted)
+    fail($sformatf(
+         "%0d commits reached the output, the model accepted %0d", model_commits(), accepted));
+  check_map();
+  wait_cycles(3000);
+  reg_check(REG_STATUS, 0, 32'h8000_000F, "STATUS after STOP");
+endtask
+
+// build commits at a boundary pulse, at the boundary timeout, and a cancelled one
+task automatic test_build_boundary();
+  int lane;
+  int result;
+  int commits;
+  int lfsr_seed;
+  logic [31:0] status;
+  inl_plant(3000, 1'b1, 300);
+  plant_uniform(1_000_000, 1_600_000);
+  valid_percent = 90;
+  wait_init_done();
+  lane = setup_draw(LANES);
+
+  // boundary pulses a few hundred cycles apart, with and without words
+  boundary_permille = 3;
+  lfsr_seed = random_seed();
+  start_calibration(lane, 16, lfsr_seed, 1);
+  finish_calibration(lane, 16, lfsr_seed, result);
+  if (result != int'(RESULT_OK)) fail($sformatf("the model refused with %0d", result));
+
+  // no pulses, the timeout selects the word
+  boundary_permille = 0;
+  reg_write(REG_BOUNDARY_TIMEOUT, 300);
+  reg_write(REG_IRQ_STATUS, '1);
+  arm_loose = 1'b1;
+  lfsr_seed = random_seed();
+  start_calibration((lane + 5) % LANES, 16, lfsr_seed, 1);
+  finish_calibration((lane + 5) % LANES, 16, lfsr_seed, result);
+  arm_loose = 1'b0;
+  reg_read(REG_IRQ_STATUS, status);
+  if (!status[3]) fail("IRQ_STATUS.BOUNDARY_TIMEOUT not set");
+
+  // no pulses, no timeout, and the host cancels
+  reg_write(REG_BOUNDARY_TIMEOUT, 0);
+  commits   = model_commits();
+  lfsr_seed = random_seed();
+  start_calibration(lane, 16, lfsr_seed, 1);
+  predict_calibration(lane, 16, lfsr_seed, result);
+  if (result != int'(RESULT_OK)) fail($sformatf("the model refused with %0d", result));
+  poll_state(SEQ_WAIT_COMMIT, status);
+  if (status[3:0] != SEQ_WAIT_COMMIT) fail("WAIT_COMMIT not seen");
+  wait_cycles(200);
+  host_command(KIND_CANCEL, 0);
+  check_calibration(lane, int'(RESULT_CANCELLED), commits);
+  host_command(KIND_DISCARD, 0);
+  check_map();
+
+  // host commands while the build's commit is armed, then the calibration reset
+  lfsr_seed = random_seed();
+  start_calibration((lane + 9) % LANES, 14, lfsr_seed, 1);
+  predict_calibration((lane + 9) % LANES, 14, lfsr_seed, result);
+  poll_state(SEQ_WAIT_COMMIT, status);
+  if (status[3:0] != SEQ_WAIT_COMMIT) fail("WAIT_COMMIT not seen");
+  host_command(KIND_COMMIT, setup_draw(LANES));
+  host_command(KIND_REVERT, 0);
+  host_command(KIND_CLAIM, 0);
+  reg_write(REG_CTRL, 1 << CTRL_CAL_RESET);
+  commit_policy = 0;
+  model_calibration_reset();
+  wait_idle(status);
+  note($sformatf("calibration reset in WAIT_COMMIT left STATUS.RESULT %0d", status[11:8]));
+  check_map();
+  wait_cycles(500);
+endtask
+
+// host commits of partly loaded tables under full traffic, with resets and register traffic
+task automatic test_random_commits();
+  int operations;
+  int table_index;
+  int word;
+  logic [31:0] data;
+  bit error;
+  plant_raw_codes(20_000);
+  valid_percent = 100;
+  wait_init_done();
+  operations = 0;
+  repeat (240) begin
+    while (model_armed_selected() != 0) wait_cycles(2 * int'(OUTPUT_LATENCY));
+    operations++;
+    case (setup_draw(
+        13
+    ))
+      0, 1: host_command(KIND_CLAIM, 0);
+      2, 3: load_spare(1 + setup_draw(16));
+      4, 5: begin
+        set_policy(setup_draw(2), setup_draw(2) != 0 ? 0 : 20 + setup_draw(300));
+        boundary_permille = setup_draw(3) * 5;
+        host_command(KIND_COMMIT, setup_draw(LANES));
+      end
+      6: host_command(KIND_REVERT, 0);
+      7: host_command(KIND_CANCEL, 0);
+      8: host_command(KIND_RELEASE, 0);
+      9: host_command(KIND_DISCARD, 0);
+      10: begin
+        table_index = setup_draw(LANES + 1);
+        word = setup_draw(TABLE_WORDS);
+        reg_write(REG_TABLE_SEL, table_index);
+        apb_transfer(1'b0, TABLE_WINDOW + 16'(4 * word), '0, 4'h0, 1'b0, data, error);
+        if (error || data !== 32'(model_table_word(table_index, word)))
+          fail($sformatf(
+               "table %0d word %0d read 0x%08h during streaming, expected 0x%08h",
+               table_index,
+               word,
+               data,
+               model_table_word(
+                   table_index, word
+               )
+               ));
+        cal_ack <= setup_draw(2) != 0;
+      end
+      11: wait_cycles(setup_draw(400));
+      default: begin
+        if (setup_draw(8) == 0) begin
+          block_reset(1 + setup_draw(3));
+          wait_init_done();
+        end else begin
+          check_map();
+        end
+      end
+    endcase
+  end
+  wait_cycles(400);
+  note($sformatf("%0d operations, %0d commits", operations, model_commits()));
+  if (model_armed_selected() == 0 && model_armed() != 0) host_command(KIND_CANCEL, 0);
+  check_map();
+  wait_cycles(200);
+endtask
+
+// PSLVERR cases, byte strobes, reset values and the interrupt pin
+task automatic test_apb_errors();
+  longint command_cycle;
+  logic [31:0] data;
+  logic [31:0] status;
+  bit error;
+  wait_init_done();
+
+  reg_write_strobe(16'h0038, 32'h1, 4'hF, 1'b1);
+  apb_transfer(1'b0, 16'h0108, '0, 4'h0, 1'b0, data, error);
+  if (!error) fail($sformatf("read of 0x0108 returned 0x%08h without pslverr", data));
+  apb_transfer(1'b0, 16'h3FFC, '0, 4'h0, 1'b0, data, error);
+  if (!error) fail("read of 0x3FFC without pslverr");
+  reg_write_strobe(REG_ID, 32'h0, 4'hF, 1'b1);
+  reg_write_strobe(REG_STATUS, 32'h0, 4'hF, 1'b1);
+  reg_write_strobe(REG_GENERATION, 32'h5, 4'hF, 1'b1);
+  reg_write_strobe(HIST_WINDOW + 16'h0100, 32'h5, 4'hF, 1'b1);
+  reg_check(REG_ID, 32'h4F53_5443, '1, "ID after a write");
+  reg_check(REG_GENERATION, 0, '1, "GENERATION after a write");
+
+  reg_write_strobe(REG_RECORD_LOG2, 9, 4'hF, 1'b1);
+  reg_write_strobe(REG_RECORD_LOG2, 33, 4'hF, 1'b1);
+  reg_check(REG_RECORD_LOG2, 28, '1, "RECORD_LOG2 after refused writes");
+  reg_write(REG_RECORD_LOG2, 32);
+  reg_check(REG_RECORD_LOG2, 32, '1, "RECORD_LOG2");
+  reg_write(REG_RECORD_LOG2, 10);
+  reg_write_strobe(REG_LFSR_SEED, 0, 4'hF, 1'b1);
+  reg_check(REG_LFSR_SEED, 32'hACE1, '1, "LFSR_SEED after a zero write");
+  reg_write_strobe(REG_TABLE_SEL, 17, 4'hF, 1'b1);
+  reg_check(REG_TABLE_SEL, 0, '1, "TABLE_SEL after a refused write");
+  reg_write_strobe(REG_CTRL, 1 << CTRL_MODE, 4'hF, 1'b1);
+  reg_write_strobe(REG_CTRL, (1 << CTRL_START) | (1 << CTRL_CAL_RESET), 4'hF, 1'b1);
+  reg_check(REG_STATUS, 0, 32'h8000_000F, "STATUS after refused starts");
+
+  // byte strobes
+  reg_write_strobe(REG_LIM_MIN_BIN, 32'hAABB_CCDD, 4'b0101, 1'b0);
+  reg_check(REG_LIM_MIN_BIN, 32'h00BB_00DD, '1, "LIM_MIN_BIN after a strobed write");
+  reg_write(REG_LIM_MIN_BIN, 1);
+
+  // START while a calibration runs, then the calibration reset
+  plant_uniform(1_000_000, 1_600_000);
+  start_calibration(3, 10, 5, 0);
+  reg_write_strobe(REG_CTRL, 1 << CTRL_START, 4'hF, 1'b1);
+  command(1 << CMD_CURVE_CLEAR, 1, command_cycle);
+  reg_write(REG_CTRL, 1 << CTRL_CAL_RESET);
+  wait_idle(status);
+  if (status[11:8] != RESULT_RESET_ABORT)
+    fail($sformatf("STATUS.RESULT %0d after CAL_RESET, expected RESET_ABORT", status[11:8]));
+
+  command(1 << CMD_CURVE_CLEAR, 0, command_cycle);
+  reg_check(REG_STATUS, 0, 32'h2000_0000, "STATUS.CURVE_VALID");
+
+  // interrupt on a refused command, one cycle after its status bit
+  reg_write(REG_IRQ_STATUS, '1);
+  reg_write(REG_IRQ_ENABLE, 1 << 4);
+  if (irq) fail("irq high before any event");
+  host_command(KIND_RELEASE, 0);
+  if (!irq) fail("irq low after a refused command");
+  reg_check(REG_IRQ_STATUS, 32'h10, 32'h10, "IRQ_STATUS.CMD_REFUSED");
+  reg_write(REG_IRQ_STATUS, 32'h10);
+  wait_cycles(2);
+  if (irq) fail("irq high after the clear");
+
+  // cal_ack through its synchronizer
+  cal_ack <= 1'b1;
+  wait_cycles(4);
+  reg_check(REG_FRONT_END, 32'h2, 32'h3, "FRONT_END with cal_ack high");
+  cal_ack <= 1'b0;
+  wait_cycles(4);
+  reg_check(REG_FRONT_END, 32'h0, 32'h3, "FRONT_END with cal_ack low");
+endtask
+
+// host histogram reads during accumulation, with a word in every cycle, so each read costs one
+// word. The model then solves from the histograms read back, and the commit waits for a boundary
+// pulse meanwhile.
+task automatic test_hist_reads();
+  int lane;
+  int lfsr_seed;
+  int result;
+  longint reads;
+  int commits;
+  int bin;
+  longint record_index;
+  longint accepted;
+  longint count;
+  longint sum[2];
+  longint deficit[2];
+  logic [31:0] data;
+  logic [31:0] status;
+  bit error;
+  inl_plant(2000, 1'b0, 300);
+  plant_uniform(1_000_000, 1_400_000);
+  valid_percent = 95;
+  wait_init_done();
+  lane = setup_draw(LANES);
+  lfsr_seed = random_seed();
+  commits = model_commits();
+  start_calibration(lane, 14, lfsr_seed, 1);
+  poll_state(SEQ_ACCUMULATE, status);
+  reads = 0;
+  valid_percent = 100;
+  repeat (20) begin
+    reg_write(REG_HIST_SEL, setup_draw(2));
+    bin = 990 + setup_draw(420);
+    apb_transfer(1'b0, HIST_WINDOW + 16'(4 * bin), '0, 4'h0, 1'b0, data, error);
+    if (error || last_waits > HIST_READ_BOUND)
+      fail($sformatf(
+           "histogram read in accumulation: %0d wait states, pslverr %0d", last_waits, error));
+    reads++;
+    wait_cycles(setup_draw(200));
+  end
+  valid_percent = 95;
+  reg_read(REG_STATUS, status);
+  if (status[3:0] != SEQ_ACCUMULATE) fail("reads did not all fall in the accumulation");
+
+  poll_state(SEQ_WAIT_COMMIT, status);
+  if (status[3:0] != SEQ_WAIT_COMMIT) fail("WAIT_COMMIT not seen");
+  read_wide(REG_ELIGIBLE_LO, count);
+  if (count != longint'(1 << 14)) fail($sformatf("ELIGIBLE %0d", count));
+  read_wide(REG_ACCEPTED_LO, accepted);
+  if (accepted != 16384 - reads)
+    fail($sformatf("ACCEPTED %0d after %0d reads in the record", accepted, reads));
+  read_wide(REG_RECORD_INDEX_LO, record_index);
+  if (model_calibrate(record_index, 14, lane, lfsr_seed, 1) < 0) fail("record not taken");
+
+  // every bin against the full record, then into the model
+  for (int select = 0; select < 2; select++) begin
+    sum[select] = 0;
+    deficit[select] = 0;
+    reg_write(REG_HIST_SEL, select);
+    for (int b = 0; b < 4096; b++) begin
+      apb_transfer(1'b0, HIST_WINDOW + 16'(4 * b), '0, 4'h0, 1'b0, data, error);
+      if (int'(data) > model_hist_bin(select, b))
+        fail($sformatf(
+             "histogram %0d bin %0d: %0d, more than the record's %0d",
+             select,
+             b,
+             data,
+             model_hist_bin(
+                 select, b
+             )
+             ));
+      sum[select] += longint'(data);
+      deficit[select] += longint'(model_hist_bin(select, b)) - longint'(data);
+      model_set_hist(select, b, int'(data));
+    end
+    if (sum[select] != accepted)
+      fail($sformatf("histogram %0d sums to %0d, ACCEPTED %0d", select, sum[select], accepted));
+    if (deficit[select] != reads)
+      fail($sformatf("histogram %0d lost %0d samples to %0d reads", select, deficit[select], reads
+           ));
+  end
+  read_wide(REG_OVERRANGE_LO, count);
+  model_set_counts(accepted, count);
+  result = model_solve_loaded(lane);
+  if (result == int'(RESULT_OK)) model_arm_build(lane, 1);
+  note($sformatf("solved from the read-back histograms: result %0d", result));
+  boundary_permille = 5;
+  check_calibration(lane, result, commits);
+  boundary_permille = 0;
+endtask
+
+// overrange handling mode 1 in a record that clips at both ends, with the clipping limit opened
+task automatic test_overrange_cal();
+  int lane;
+  int result;
+  inl_plant(1500, 1'b0, 300);
+  plant_uniform(-20_000, 700_000);
+  valid_percent = 95;
+  wait_cycles(10);
+  reg_write(REG_OVR_CTRL, 1);
+  model_set_overrange_mode(1);
+  wait_init_done();
+  lane = setup_draw(LANES);
+  set_limit(REG_LIM_CLIP, 'hFFFF);
+  calibrate_lane(lane, 15, random_seed(), result);
+  note($sformatf("low end: result %0d, overrange count %0d", result, model_overrange_count()));
+  if (model_overrange_count() == 0) fail("no overrange sample in the record");
+  plant_uniform(3_400_000, 4_115_000);
+  calibrate_lane((lane + 1) % LANES, 15, random_seed(), result);
+  note($sformatf("high end: result %0d, overrange count %0d", result, model_overrange_count()));
+  set_limit(REG_LIM_CLIP, 'h10);
+  calibrate_lane((lane + 2) % LANES, 12, random_seed(), result);
+  if (result != int'(RESULT_CLIPPING))
+    fail($sformatf("model result %0d, expected CLIPPING", result));
+  wait_cycles(500);
+endtask
+
+// host access to the spare while the build owns it
+task automatic test_spare_access();
+  int lane;
+  int lfsr_seed;
+  int result;
+  int commits;
+  int spare;
+  int word;
+  logic [31:0] data;
+  logic [31:0] status;
+  bit error;
+  longint command_cycle;
+  inl_plant(2000, 1'b0, 300);
+  plant_uniform(1_000_000, 1_500_000);
+  valid_percent = 95;
+  wait_init_done();
+  lane = setup_draw(LANES);
+  lfsr_seed = random_seed();
+  commits = model_commits();
+  spare = model_spare();
+  start_calibration(lane, 15, lfsr_seed, 0);
+  predict_calibration(lane, 15, lfsr_seed, result);
+  poll_state(SEQ_SOLVE, status);
+  if (status[3:0] != SEQ_SOLVE) fail("solve not seen");
+  reg_write(REG_TABLE_SEL, spare);
+  reg_check(REG_STATUS, {11'd0, 5'(spare), 1'b0, 3'(SPARE_BUILD), 12'd0}, 32'h001F_7000,
+            "STATUS spare in BUILD");
+  for (int i = 0; i < 8; i++) begin
+    word = setup_draw(TABLE_WORDS);
+    apb_transfer(1'b0, TABLE_WINDOW + 16'(4 * word), '0, 4'h0, 1'b0, data, error);
+    if (error || last_waits > TABLE_READ_BOUND)
+      fail($sformatf("spare read during the build: %0d wait states, pslverr %0d", last_waits, error
+           ));
+  end
+  reg_write_strobe(TABLE_WINDOW + 16'(4 * setup_draw(TABLE_WORDS)), 32'h0, 4'hF, 1'b1);
+  command(1 << CMD_CLAIM, 1, command_cycle);
+  command(1 << CMD_RELEASE, 1, command_cycle);
+  check_calibration(lane, result, commits);
+  if (result == int'(RESULT_OK)) check_table(model_spare(), 1);
+endtask
+
+// one round over the sub-ADCs on uniform broadband input, with sine captures of 4,096 words before and
+// after it for the spur measurement (+capture=PREFIX). The round's size comes from +lanes=N (16)
+// and +record_log2=L (12); the spur target of the requirements needs a full round at about L = 24.
+task automatic test_spurs();
+  int lanes;
+  int record_log2;
+  int lanes_seen  [$];
+  int accepted;
+  int lfsr_seed;
+  if (!$value$plusargs("lanes=%d", lanes)) lanes = 16;
+  if (!$value$plusargs("record_log2=%d", record_log2)) record_log2 = 12;
+  watchdog_limit = 64'd1 << 40;
+  inl_plant(3000, 1'b1, 300);
+  valid_percent = 100;
+  plant_sine(2_048_000, 1_800_000, 10_987);
+  wait_init_done();
+  capture("before", 4096);
+
+  plant_uniform(100_000, 4_000_000);
+  lfsr_seed = random_seed();
+  set_limit(REG_LIM_INL, 'hFFFF);
+  reg_write(REG_RECORD_LOG2, record_log2);
+  reg_write(REG_LFSR_SEED, lfsr_seed);
+  reg_write(REG_LANE_MASK, (1 << lanes) - 1);
+  reg_write(REG_CTRL, 1 << CTRL_START);
+  follow_round(record_log2, lfsr_seed, 0, lanes_seen, accepted);
+  note($sformatf("%0d of %0d calibrations accepted", accepted, lanes_seen.size()));
+  if (lanes_seen.size() != lanes)
+    fail($sformatf("%0d calibrations in a round of %0d", lanes_seen.size(), lanes));
+  if (model_commits() != accepted)
+    fail($sformatf(
+         "%0d commits reached the output, the model accepted %0d", model_commits(), accepted));
+
+  plant_sine(2_048_000, 1_800_000, 10_987);
+  wait_cycles(100);
+  capture("after", 4096);
+endtask
+
+task automatic run_test();
+  case (test_name)
+    "identity": test_identity();
+    "relcal_one_lane": test_relcal_one_lane();
+    "same_code": test_same_code();
+    "order_change": test_order_change();
+    "seams": test_seams();
+    "clear_timing": test_clear_timing();
+    "reset_mid_traffic": test_reset_mid_traffic();
+    "host_commit": test_host_commit();
+    "refusals": test_refusals();
+    "round": test_round();
+    "continuous": test_continuous();
+    "hist_reads": test_hist_reads();
+    "overrange_cal": test_overrange_cal();
+    "spare_access": test_spare_access();
+    "spurs": test_spurs();
+    "build_boundary": test_build_boundary();
+    "random_commits": test_random_commits();
+    "apb_errors": test_apb_errors();
+    default: fail($sformatf("unknown test %s", test_name));
+  endcase
+endtask

@@ -1,0 +1,3 @@
++incdir+dv/tb
+dv/tb/ost_tb_pkg.sv
+dv/tb/ost_tb.sv
