@@ -136,11 +136,14 @@ task automatic test_order_change();
   end
   reg_write(REG_ORDER_PENDING0, pending[0]);
   reg_write(REG_ORDER_PENDING1, pending[1]);
-  command(1 << CMD_ORDER_APPLY, 0, command_cycle);
-  note($sformatf("ORDER_APPLY command cycle %0d", command_cycle));
-  trace_words = 8;
+  // the model must hear of the order before the word of the command cycle is taken
+  reg_write(REG_CMD, 1 << CMD_ORDER_APPLY);
+  command_cycle = last_access_cycle + 1;
   if (model_order_apply(int'(pending[0]), int'(pending[1]), command_cycle) == 0)
     fail("model refused the permutation");
+  note($sformatf("ORDER_APPLY command cycle %0d", command_cycle));
+  trace_words = 8;
+  reg_check(REG_CMD_STATUS, 32'h0, 32'h10f, "CMD_STATUS after ORDER_APPLY");
   reg_check(REG_ORDER_ACTIVE0, pending[0], '1, "ORDER_ACTIVE0");
   reg_check(REG_ORDER_ACTIVE1, pending[1], '1, "ORDER_ACTIVE1");
 
