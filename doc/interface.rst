@@ -51,7 +51,8 @@ Calibration reset
 
 Writing 1 to ``CTRL.CAL_RESET`` resets the scheduler, histogram, solver and build control in the
 following cycle. It aborts any accumulation, solve or build, and records RESET_ABORT in
-``STATUS.RESULT`` if a calibration was in progress. An armed commit whose word has not been selected
+``STATUS.RESULT`` if a calibration was in progress, from its clear up to the selection of its commit
+word. An armed commit whose word has not been selected
 is disarmed. The spare is then classified by its content: a build result (in BUILD, READY or ARMED)
 becomes FREE, a revert returns to PREVIOUS and a host load to HOST. A commit whose word was selected
 completes. A histogram clear that has started runs to its end. A curve pass in progress leaves the
@@ -232,7 +233,8 @@ Record
 For each target sub-ADC the scheduler clears both histograms (2,048 cycles), then accumulates a record
 of 2^L eligible words, where L is ``RECORD_LOG2``. The record's first word is the first valid word
 after the record opens, and its word index is stored in ``RECORD_INDEX``. In relative mode every
-valid word from the first word on is eligible until the record is full.
+valid word from the first word on is eligible until the record is full. The record opens a few
+cycles after the clear ends, and ``RECORD_INDEX`` tells which word was first.
 
 Each eligible word gives two samples: the target sub-ADC's handled code to the target histogram, and
 the handled code of the reference sub-ADC to the reference histogram. Both are raw codes, never
@@ -275,7 +277,7 @@ Result codes, in the order that decides between them:
 Code Name           Refused when
 ==== ============== ==========================================================================
 0    OK             Committed
-1    RESET_ABORT    The calibration reset hit an accumulation, solve or build
+1    RESET_ABORT    The calibration reset came before the calibration's commit word was selected
 2    ACK_TIMEOUT    A cal_ack wait or pause passed ``ACK_TIMEOUT`` cycles (absolute mode)
 3    CLIPPING       The overrange count exceeds the clipping limit
 4    AMPLITUDE_LOW  The reference histogram is narrower than ``LIM_MIN_SPAN``, or, in absolute
