@@ -26,13 +26,16 @@ First review
 5  Counts overflowed at the longest record (2^32 words read as 0,   High     33-bit counters and sums, 34-bit centres,        Solve unit bench at L = 32 and the widest
    and C/N divided by zero).                                                 a common shift before the 32-bit divider.        divisor. Histogram bench with narrow bins
 6  A boundary pulse that never came left the commit armed forever.  High     Selection from the candidates in one cycle, a    Ingress selection checker. Top-level
-   A pulse in the arming cycle had no defined outcome.                       boundary timeout, host cancel.                   boundary tests: none yet
+   A pulse in the arming cycle had no defined outcome.                       boundary timeout, host cancel.                   ``build_boundary``, ``host_commit``,
+                                                                                                                              ``boundary_gap``
 7  cal_req rose on a stale cal_ack and accumulated user-signal      High     Four-phase handshake, timeout on every wait,     None yet (absolute mode not built)
    words. An early cal_ack drop hung the scheduler.                          guard window around each edge.
 8  The calibration reset could cut a commit in half, and left a     High     The armed commit and the spare state live in     Tables unit bench, calibration reset
    spare in BUILD with no owner.                                             ost_tables. A selected commit completes.         before, in and after the selection cycle
-9  The spare was unguarded between record start and build, and a    High     A record starts only with no armed commit and    None yet at the top level
-   solve waiting for it broke the budget.                                    the spare not held by the host. One-cycle
+9  The spare was unguarded between record start and build, and a    High     A record starts only with no armed commit and    ``spare_busy``, registers unit bench.
+                                                                                                                              Solve time measured in the solve unit
+                                                                                                                              bench
+   solve waiting for it broke the budget.                                    the spare free. One-cycle
                                                                              claim, or SPARE_BUSY.
 10 The full acceptance runs fit no CI budget.                       High     A separate target runs them. Per-landing tests   None yet (no full-acceptance target)
                                                                              use fewer lanes and say so.
@@ -48,17 +51,59 @@ Second review
 == ================================================================ ======== ================================================ ==========================================
 #  Failing case                                                     Severity Fix                                              Covered by
 == ================================================================ ======== ================================================ ==========================================
-1  A reference taken after correction moves with every commit.      High     The reference takes raw codes, which no commit   None yet (needs absolute mode)
+1  A reference taken after correction moves with every commit.      High     The reference takes raw codes, which no commit   ``plan_drift``: 0.21 LSB rms after 100
+                                                                                                                              rounds with the raw reference, 5.7 with
+                                                                                                                              the corrected one. With absolute mode:
+                                                                                                                              none yet
    With 2^24-word records each table carries about 0.7 LSB rms of            can move, and matched positions pass through
    sampling error, of which 2/17 stays in the common curve every             one stored common curve, identity until an
    round, so after 100 rounds the curve has wandered about 3.3 LSB           absolute calibration writes it.
    rms and the absolute result is lost.
-2  Matching each lane to the current corrected ensemble cannot      High     Every calibration of a round matches to the      Model-level case ``round_spur`` (see
-   meet 20 dB in one round: with INL scaled by sin(2 pi i/16) the            same raw reference.                              *Ostrich-CAL verification*)
+2  Matching each lane to the current corrected ensemble cannot      High     Every calibration of a round matches to the      ``plan_spur``: 41.1 dB with the raw
+   meet 20 dB in one round: with INL scaled by sin(2 pi i/16) the            same raw reference.                              reference, 14.4 dB with the corrected one
    lanes still differ after the round and the spur falls 14.3 dB.
-3  A cancelled or reset commit left the spare in READY, which only  High     DISCARD command (READY to FREE). Cancel returns  Tables unit bench, directed cases
+3  A cancelled or reset commit left the spare in READY, which only  High     DISCARD command (READY to FREE). Cancel returns  Tables unit bench, ``spare_states``
    a commit could leave, so every later calibration ended in                 a revert to PREVIOUS and a host load to HOST.
    SPARE_BUSY.                                                               The calibration reset frees a build result.
-4  A boundary pulse in a cycle without a valid word was lost, so    Medium   A pulse after arming without a valid word is     None yet at the top level
+4  A boundary pulse in a cycle without a valid word was lost, so    Medium   A pulse after arming without a valid word is     Ingress unit bench, ``boundary_gap``
    the commit stayed armed while pulses fell in gaps.                        remembered and selects the next candidate.
+== ================================================================ ======== ================================================ ==========================================
+
+Review of the changed plan
+==========================
+
+The change to a raw reference with a common curve, and the commit and spare rules that came with it,
+were reviewed again in the same way.
+
+== ================================================================ ======== ================================================ ==========================================
+#  Failing case                                                     Severity Fix                                              Covered by
+== ================================================================ ======== ================================================ ==========================================
+1  With 2^20-word records the target and reference histograms       High     The record length that the spur target needs     ``plan_spur`` (exact histograms, 41 dB).
+   carry about 2.8 LSB rms of sampling noise at mid-scale, as                (about 2^28 words a sub-ADC) is stated and is    The full-length run is not yet done (see
+   large as the INL, and one round gains about 2 dB.                         the reset value of RECORD_LOG2.                  *Known issues*)
+2  The span ran from the extreme occupied codes, so the sparse      Medium   The span leaves out a tail count LIM_TAIL of     Solve unit bench, Gaussian input with
+   tails of a Gaussian-like input put hundreds of empty bins into            the record at each end.                          sparse tails and a missing code inside
+   it and every lane was refused as MISSING_CODE.
+3  A host DISCARD or COMMIT in the cycle the scheduler arms a       Medium   A finished build goes from BUILD to ARMED in     Tables and registers unit benches. A
+   finished build could leave the scheduler waiting on nothing, or           one operation. A calibration reset in the        top-level race test: none yet
+   arm two commits. A calibration reset in the claim cycle had no            claim cycle wins and no claim is made.
+   defined outcome.
+4  A calibration reset during a clear left a half-cleared           Medium   A started clear always runs to its end, and the  Histogram and registers unit benches
+   histogram whose sum differed from the accepted count for good.            counters are zeroed when it starts.
+5  m_axis_tuser bit 16 carried both generation bit 15 and the       Medium   Overrange bits at 17+s.                          Every top-level test checks tuser
+   overrange bit of slot 0.
+6  At RECORD_LOG2 = 32 the common shift turned a divisor of 2 into  Medium   f = floor(num 2^19 / h_r(j)), exact, with no     Solve unit bench, widest operands and
+   0.                                                                        shift.                                           h_r(j) = 1 at L = 32
+7  The calibration reset of a host commit taken from a READY build  Low      The calibration reset classifies the spare by    Tables unit bench
+   result had two rules, FREE and HOST.                                      its content.
+8  T(0) was never defined for a written curve.                      Low      The curve pass writes T(0) = T(1) - 32.          None yet (curve pass not built)
+9  A write of BOUNDARY_TIMEOUT while a commit was armed had no      Low      The timeout is sampled in the arming cycle.      Ingress unit bench
+   defined effect.
+10 A histogram read during accumulation could wait for a valid      Low      The read takes the next cycle's slot. A read     Histogram unit bench
+   word for ever, and one meeting a clear broke the 24-cycle bound.          that meets a clear has a 2,072-cycle bound.
+11 After a CANCEL every later calibration ran a full record and     Low      A record starts only with the spare in FREE or   ``spare_states``
+   ended in SPARE_BUSY.                                                      PREVIOUS.
+12 Commands written during the init sweep armed commits whose       Low      Every command but ORDER_APPLY is refused with    Tables and registers unit benches,
+   candidates were never taken.                                              BUSY during the sweep.                           ``init_commands``
+13 STATUS.SPARE_STATE had no encoding.                              Low      Codes given with the spare states.               Registers unit bench, ``spare_states``
 == ================================================================ ======== ================================================ ==========================================
