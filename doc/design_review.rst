@@ -33,10 +33,8 @@ First review
 8  The calibration reset could cut a commit in half, and left a     High     The armed commit and the spare state live in     Tables unit bench, calibration reset
    spare in BUILD with no owner.                                             ost_tables. A selected commit completes.         before, in and after the selection cycle
 9  The spare was unguarded between record start and build, and a    High     A record starts only with no armed commit and    ``spare_busy``, registers unit bench.
-                                                                                                                              Solve time measured in the solve unit
+   solve waiting for it broke the budget.                                    the spare free. One-cycle claim, or SPARE_BUSY.  Solve time measured in the solve unit
                                                                                                                               bench
-   solve waiting for it broke the budget.                                    the spare free. One-cycle
-                                                                             claim, or SPARE_BUSY.
 10 The full acceptance runs fit no CI budget.                       High     A separate target runs them. Per-landing tests   None yet (no full-acceptance target)
                                                                              use fewer lanes and say so.
 11 The 1/16 LSB agreement cannot be judged on rebuilt levels, and   Medium   Comparison on centres, widths fixed.             None yet (absolute mode not built)
