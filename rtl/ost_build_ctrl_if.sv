@@ -1,4 +1,3 @@
-// scheduler to ost_build
 interface ost_build_ctrl_if #(
     parameter int unsigned LANES  = ost_pkg::LANES,
     parameter int unsigned CODE_W = ost_pkg::CODE_W

@@ -1,4 +1,3 @@
-// scheduler to ost_hist
 interface ost_hist_ctrl_if ();
   // clear both histograms and the counters, 2,048 cycles
   logic clear;

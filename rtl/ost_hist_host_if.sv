@@ -1,4 +1,3 @@
-// histogram window: ost_regs holds request until done
 interface ost_hist_host_if #(
     parameter int unsigned CODE_W = ost_pkg::CODE_W,
     parameter int unsigned BIN_W = ost_pkg::BIN_W

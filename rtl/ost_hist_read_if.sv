@@ -1,4 +1,3 @@
-// solver reads of both histograms, two bins a word, each memory on its own
 interface ost_hist_read_if #(
     parameter int unsigned ADDR_W = ost_pkg::CODE_W - 1,
     parameter int unsigned BIN_W = ost_pkg::BIN_W

@@ -1,4 +1,3 @@
-// scheduler and registers to ost_ingress
 interface ost_ingress_ctrl_if #(
     parameter int unsigned LANES = ost_pkg::LANES
 ) ();

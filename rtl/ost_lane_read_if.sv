@@ -1,4 +1,3 @@
-// lane read ports of the table memories, addresses from ost_correct
 interface ost_lane_read_if #(
     parameter int unsigned TABLES = ost_pkg::LANES + 1,
     parameter int unsigned ADDR_W = ost_pkg::CODE_W - 1,

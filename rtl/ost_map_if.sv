@@ -1,4 +1,3 @@
-// map in force, from ost_tables; it changes at the edge that loads the selected word into stage 2
 interface ost_map_if #(
     parameter int unsigned LANES = ost_pkg::LANES,
     parameter int unsigned TABLES = LANES + 1
@@ -6,6 +5,7 @@ interface ost_map_if #(
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned TABLE_W = $clog2(TABLES);
 
+  // changes at the edge that loads the selected word into stage 2
   logic [LANES-1:0][TABLE_W-1:0] table_of_lane;
   // inverse map: the sub-ADC reading each table, none for the spare
   logic [TABLES-1:0][LANE_W-1:0] lane_of_table;

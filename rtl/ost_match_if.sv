@@ -1,4 +1,3 @@
-// matched positions, ost_solve to ost_build, in increasing code order over the span
 interface ost_match_if #(
     parameter int unsigned CODE_W = ost_pkg::CODE_W
 ) ();

@@ -1,4 +1,3 @@
-// commit word selection between ost_tables (armed commit) and ost_ingress (selection)
 interface ost_select_if ();
   // armed since an earlier cycle, policy captured at arming
   logic armed;

@@ -1,4 +1,3 @@
-// scheduler to ost_solve
 interface ost_solve_ctrl_if #(
     parameter int unsigned CODE_W = ost_pkg::CODE_W
 ) ();

@@ -1,4 +1,3 @@
-// build access to the host copies: writes into the spare, reads of the target's current table
 interface ost_table_build_if #(
     parameter int unsigned TABLES = ost_pkg::LANES + 1,
     parameter int unsigned ADDR_W = ost_pkg::CODE_W - 1,

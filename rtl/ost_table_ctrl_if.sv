@@ -1,4 +1,3 @@
-// scheduler to ost_tables: spare ownership, arming and host commands, with the spare's state back
 interface ost_table_ctrl_if #(
     parameter int unsigned LANES = ost_pkg::LANES
 ) ();

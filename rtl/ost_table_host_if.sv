@@ -1,4 +1,3 @@
-// table window: ost_regs holds request until done
 interface ost_table_host_if #(
     parameter int unsigned TABLES = ost_pkg::LANES + 1,
     parameter int unsigned ADDR_W = ost_pkg::CODE_W - 1,

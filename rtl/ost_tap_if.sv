@@ -1,4 +1,3 @@
-// ingress stage 2 to the histograms, one target and one reference sample a word
 interface ost_tap_if #(
     parameter int unsigned CODE_W = ost_pkg::CODE_W
 ) ();

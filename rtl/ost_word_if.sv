@@ -1,4 +1,3 @@
-// ingress stage 2 to the correction path
 interface ost_word_if #(
     parameter int unsigned LANES = ost_pkg::LANES,
     parameter int unsigned CODE_W = ost_pkg::CODE_W
