@@ -1,4 +1,3 @@
-// simulation model of the platform macro: one port, read data registered, held during a write
 module fakeram7_2048x39 (
     input logic clk,
     input logic ce_in,
@@ -10,6 +9,7 @@ module fakeram7_2048x39 (
 
   logic [38:0] mem[2048];
 
+  // read data is registered and holds through a write
   always_ff @(posedge clk) begin
     if (ce_in) begin
       if (we_in) begin

@@ -1,4 +1,3 @@
-// simulation model of the platform macro: a read of the word being written returns the old data
 module fakeregfile_128x64 (
     input logic rclk,
     input logic wclk,
@@ -13,6 +12,7 @@ module fakeregfile_128x64 (
 
   logic [63:0] mem[128];
 
+  // a read of the word being written returns the old data
   always_ff @(posedge rclk) begin
     if (ren_in) begin
       rdata_out <= mem[raddr_in];
