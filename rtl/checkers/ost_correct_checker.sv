@@ -47,7 +47,9 @@ module ost_correct_checker #(
   end
 
   // latency and alignment
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid == ($past(
+  // the disable sees rst_n as driven after the edge, so the reset cycle is checked through the
+  // sampled rst_n, which also gates out_valid
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid == (rst_n && $past(
       word_valid, LATENCY
   ) && $past(
       rst_n, 1
@@ -64,7 +66,8 @@ module ost_correct_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_generation == $past(
       generation, LATENCY
   ));
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  // a word suppressed in the reset cycle may still have been loaded
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && $past(
       rst_n
   ) && !out_valid |-> $stable(
       out_sample

@@ -115,8 +115,10 @@ module ost_tables_checker #(
   // map
   a_map_permutation :
   assert property (@(posedge clk) disable iff (!rst_n) map_ok);
+  // the sampled rst_n keeps the reset edge out, where the disable already sees rst_n high again
   a_map_changes_at_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) !commit_done |=> map_view == map_view_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && !commit_done |=> map_view == map_view_q);
   a_generation_step :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_done |=> generation == generation_step_q);
@@ -172,8 +174,9 @@ module ost_tables_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !(host_write_go && build_write_go) && (!host_write_go || host_owner) &&
       (!build_write_go || build_owner));
+  // in the reset cycle itself init_busy is already high while the last read is still enabled
   a_no_lane_read_in_sweep :
-  assert property (@(posedge clk) disable iff (!rst_n) init_busy |-> lane_enable == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && init_busy |-> lane_enable == '0);
 
   // host window
   a_host_request_held :
