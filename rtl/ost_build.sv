@@ -295,14 +295,20 @@ module ost_build
   logic [ENTRY_W-1:0] seam_new;
   logic seam_new_valid;
   logic signed [SUM_W-1:0] shift_low;
-  logic signed [SUM_W-1:0] shift_high;
+  logic [ENTRY_W-1:0] high_entry;
+  logic [ENTRY_W-1:0] high_old;
   logic signed [SUM_W-1:0] carried_sum;
   logic [ENTRY_W-1:0] carried;
   logic [ENTRY_W-1:0] merged;
   logic is_entry;
 
   assign is_entry = p5_valid && p5_kind != TOKEN_SEAM;
-  assign carried_sum = SUM_W'(p5_old) + (p5_kind == TOKEN_ABOVE ? shift_high : shift_low);
+
+  // The shift above the span is summed here from its two terms, to keep a subtract off the loop
+  // from one entry to the next.
+  assign carried_sum = p5_kind == TOKEN_ABOVE
+      ? SUM_W'(p5_old) + SUM_W'(high_entry) + ~SUM_W'(high_old) + SUM_W'(1)
+      : SUM_W'(p5_old) + shift_low;
 
   always_comb begin
     if (carried_sum < 0) begin
@@ -346,7 +352,8 @@ module ost_build
       shift_low <= SUM_W'(seam_new) - SUM_W'(seam_old);
     end
     if (is_entry && p5_code == span_high) begin
-      shift_high <= SUM_W'(merged) - SUM_W'(p5_old);
+      high_entry <= merged;
+      high_old   <= p5_old;
     end
   end
 
@@ -354,21 +361,43 @@ module ost_build
   logic [CODE_W-1:0] m_code;
   logic m_in_span;
   logic [ENTRY_W-1:0] m_entry;
-  logic [ENTRY_W:0] m_entry_raised;
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
-      m_valid <= 1'b0;
+      m_valid   <= 1'b0;
+      m_in_span <= 1'b0;
     end else begin
-      m_valid <= is_entry;
+      m_valid   <= is_entry;
+      m_in_span <= p5_kind == TOKEN_LOW_EDGE || p5_kind == TOKEN_SPAN;
     end
   end
 
   always_ff @(posedge clk) begin
-    m_code <= p5_code;
-    m_in_span <= p5_kind == TOKEN_LOW_EDGE || p5_kind == TOKEN_SPAN;
+    m_code  <= p5_code;
     m_entry <= merged;
-    m_entry_raised <= (ENTRY_W + 1)'(merged) + (ENTRY_W + 1)'(limit_clamp);
+  end
+
+  // clamp bound
+  logic r_valid;
+  logic [CODE_W-1:0] r_code;
+  logic r_in_span;
+  logic [ENTRY_W-1:0] r_entry;
+  logic [ENTRY_W:0] r_entry_raised;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      r_valid   <= 1'b0;
+      r_in_span <= 1'b0;
+    end else begin
+      r_valid   <= m_valid;
+      r_in_span <= m_in_span;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    r_code <= m_code;
+    r_entry <= m_entry;
+    r_entry_raised <= (ENTRY_W + 1)'(m_entry) + (ENTRY_W + 1)'(limit_clamp);
   end
 
   // monotonic clamp
@@ -379,12 +408,12 @@ module ost_build
 
   always_comb begin
     step_refused = 1'b0;
-    if (m_code == '0 || m_entry >= previous_entry) begin
-      clamped = m_entry;
-    end else if ((ENTRY_W + 1)'(previous_entry) <= m_entry_raised) begin
+    if (r_code == '0 || r_entry >= previous_entry) begin
+      clamped = r_entry;
+    end else if ((ENTRY_W + 1)'(previous_entry) <= r_entry_raised) begin
       clamped = previous_entry;
     end else begin
-      clamped = m_entry;
+      clamped = r_entry;
       step_refused = 1'b1;
     end
   end
@@ -392,13 +421,13 @@ module ost_build
   always_ff @(posedge clk) begin
     if (!rst_n || abort || begin_build) begin
       non_monotonic <= 1'b0;
-    end else if (m_valid && step_refused) begin
+    end else if (r_valid && step_refused) begin
       non_monotonic <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (m_valid) begin
+    if (r_valid) begin
       previous_entry <= clamped;
     end
   end
@@ -410,15 +439,16 @@ module ost_build
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
-      c_valid <= 1'b0;
+      c_valid   <= 1'b0;
+      c_in_span <= 1'b0;
     end else begin
-      c_valid <= m_valid;
+      c_valid   <= r_valid;
+      c_in_span <= r_in_span;
     end
   end
 
   always_ff @(posedge clk) begin
-    c_code <= m_code;
-    c_in_span <= m_in_span;
+    c_code  <= r_code;
     c_entry <= clamped;
   end
 

@@ -215,8 +215,15 @@ module ost_hist #(
   end
 
   always_ff @(posedge clk) begin
-    if (host_state == HOST_IDLE) begin
+    if (!rst_n) begin
+      host_select_reference <= 1'b0;
+    end else if (host_state == HOST_IDLE) begin
       host_select_reference <= host.select_reference;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (host_state == HOST_IDLE) begin
       host_bin <= host.bin;
     end
   end
@@ -274,8 +281,13 @@ module ost_hist #(
   end
 
   always_ff @(posedge clk) begin
-    overrange_h2 <= slot_word.target_overrange;
-    overrange_h3 <= overrange_h2;
+    if (!rst_n) begin
+      overrange_h2 <= 1'b0;
+      overrange_h3 <= 1'b0;
+    end else begin
+      overrange_h2 <= slot_word.target_overrange;
+      overrange_h3 <= overrange_h2;
+    end
   end
 
   ost_hist_pipe #(

@@ -65,15 +65,19 @@ module ost_hist_pipe #(
     if (!rst_n) begin
       h2_valid <= 1'b0;
       h3_valid <= 1'b0;
-      w_valid  <= 1'b0;
-      w_bump   <= '0;
+      w_valid <= 1'b0;
+      w_bump <= '0;
       w2_valid <= 1'b0;
+      h2_increment <= 1'b0;
+      h3_increment <= 1'b0;
     end else begin
       h2_valid <= issue && !kill;
       h3_valid <= h2_valid && !kill;
-      w_valid  <= h3_valid && !kill;
-      w_bump   <= kill ? 2'b00 : h3_bump;
+      w_valid <= h3_valid && !kill;
+      w_bump <= kill ? 2'b00 : h3_bump;
       w2_valid <= w_valid && !kill;
+      h2_increment <= issue_increment;
+      h3_increment <= h2_increment;
     end
   end
 
@@ -81,7 +85,6 @@ module ost_hist_pipe #(
   always_ff @(posedge clk) begin
     h2_addr <= issue_addr;
     h2_half <= issue_half;
-    h2_increment <= issue_increment;
   end
 
   ost_ram_1r1w #(
@@ -112,7 +115,6 @@ module ost_hist_pipe #(
   always_ff @(posedge clk) begin
     h3_addr <= h2_addr;
     h3_half <= h2_half;
-    h3_increment <= h2_increment;
     h3_word <= h2_word;
     h3_follows <= h3_valid && h3_addr == h2_addr;
   end

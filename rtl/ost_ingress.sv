@@ -25,6 +25,19 @@ module ost_ingress #(
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned INDEX_W = ost_pkg::INDEX_W;
   localparam int unsigned LFSR_W = ost_pkg::LFSR_W;
+  localparam int unsigned INDEX_LOW_W = INDEX_W / 2;
+
+  // increment with a carry select on the upper half, to fit the cycle
+  function automatic logic [INDEX_W-1:0] index_increment(input logic [INDEX_W-1:0] index);
+    logic [INDEX_LOW_W-1:0] low;
+    logic [INDEX_W-INDEX_LOW_W-1:0] high;
+    low  = index[INDEX_LOW_W-1:0] + INDEX_LOW_W'(1);
+    high = index[INDEX_W-1:INDEX_LOW_W];
+    if (&index[INDEX_LOW_W-1:0]) begin
+      high = high + (INDEX_W - INDEX_LOW_W)'(1);
+    end
+    return {high, low};
+  endfunction
 
   logic take_word;
 
@@ -66,7 +79,7 @@ module ost_ingress #(
       s1_valid <= take_word;
       s1_boundary <= acq_boundary;
       if (take_word) begin
-        next_index <= next_index + 1'b1;
+        next_index <= index_increment(next_index);
       end
     end
   end

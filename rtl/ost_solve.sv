@@ -33,15 +33,26 @@ module ost_solve
   localparam int unsigned LOW_HALF_W = SUM_W / 2;
 
   // add with a carry select on the upper half, to fit the cycle
-  function automatic logic [SUM_W-1:0] sum_add(input logic [SUM_W-1:0] augend,
-                                               input logic [SUM_W-1:0] addend);
+  function automatic logic [SUM_W-1:0] carry_add(input logic [SUM_W-1:0] augend,
+                                                 input logic [SUM_W-1:0] addend, input logic carry);
     logic [LOW_HALF_W:0] low;
     logic [SUM_W-LOW_HALF_W-1:0] high;
     logic [SUM_W-LOW_HALF_W-1:0] high_carry;
-    low = {1'b0, augend[LOW_HALF_W-1:0]} + {1'b0, addend[LOW_HALF_W-1:0]};
+    low = {1'b0, augend[LOW_HALF_W-1:0]} + {1'b0, addend[LOW_HALF_W-1:0]} + (LOW_HALF_W + 1)'(carry);
     high = augend[SUM_W-1:LOW_HALF_W] + addend[SUM_W-1:LOW_HALF_W];
     high_carry = augend[SUM_W-1:LOW_HALF_W] + addend[SUM_W-1:LOW_HALF_W] + 1'b1;
     return {low[LOW_HALF_W] ? high_carry : high, low[LOW_HALF_W-1:0]};
+  endfunction
+
+  function automatic logic [SUM_W-1:0] sum_add(input logic [SUM_W-1:0] augend,
+                                               input logic [SUM_W-1:0] addend);
+    return carry_add(augend, addend, 1'b0);
+  endfunction
+
+  // minuend - subtrahend, with the borrow in the top bit
+  function automatic logic [SUM_W-1:0] count_subtract(input logic [COUNT_W-1:0] minuend,
+                                                      input logic [COUNT_W-1:0] subtrahend);
+    return carry_add({1'b0, minuend}, {1'b1, ~subtrahend}, 1'b1);
   endfunction
 
   function automatic logic [COUNT_W-1:0] count_add(input logic [COUNT_W-1:0] augend,
@@ -236,6 +247,7 @@ module ost_solve
   logic multiply_last;
   logic [LIMITS-1:0][COUNT_W:0] product_high;
   logic [LIMITS-1:0][LIMIT_W-1:0] product_low;
+  logic [LIMITS-1:0][COUNT_W-1:0] product_addend;
   logic [LIMITS-1:0][COUNT_W:0] product_sum;
   logic [LIMITS-1:0][PRODUCT_W-1:0] limit_product;
 
@@ -256,6 +268,8 @@ module ost_solve
     end
   end
 
+  // The addend of the next step is registered to keep the wide select off the adder path. It
+  // follows the bit that becomes the low bit of the factor after this step's shift.
   for (genvar limit = 0; limit < LIMITS; limit++) begin : g_product
     logic [LIMIT_W-1:0] factor;
 
@@ -267,17 +281,17 @@ module ost_solve
       assign factor = cfg.limit_tail;
     end
 
-    assign product_sum[limit] = sum_add(
-        product_high[limit], product_low[limit][0] ? SUM_W'(accepted) : '0
-    );
+    assign product_sum[limit]   = sum_add(product_high[limit], SUM_W'(product_addend[limit]));
     assign limit_product[limit] = {product_high[limit][COUNT_W-1:0], product_low[limit]};
 
     always_ff @(posedge clk) begin
       if (stats_begin) begin
         product_high[limit] <= '0;
-        product_low[limit]  <= factor;
+        product_low[limit] <= factor;
+        product_addend[limit] <= factor[0] ? ctrl.accepted : '0;
       end else if (multiply_active) begin
         {product_high[limit], product_low[limit]} <= {product_sum[limit], product_low[limit]} >> 1;
+        product_addend[limit] <= product_low[limit][1] ? accepted : '0;
       end
     end
   end
@@ -289,6 +303,7 @@ module ost_solve
   logic [COUNT_W-1:0] tail_count;
   logic [COUNT_W-1:0] tail_ceiling;
   logic tail_ceiling_valid;
+  logic [SUM_W-1:0] ceiling_difference;
 
   assign tail_product = limit_product[LIMIT_TAIL][PRODUCT_W-1:LIMIT_W];
 
@@ -311,8 +326,17 @@ module ost_solve
       tail_count <= tail_product == '0 ? COUNT_W'(1) : tail_product;
     end
     if (ceiling_load) begin
-      tail_ceiling <= accepted - tail_count;
-      tail_ceiling_valid <= accepted >= tail_count;
+      tail_ceiling <= ceiling_difference[COUNT_W-1:0];
+    end
+  end
+
+  assign ceiling_difference = count_subtract(accepted, tail_count);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tail_ceiling_valid <= 1'b0;
+    end else if (ceiling_load) begin
+      tail_ceiling_valid <= !ceiling_difference[COUNT_W];
     end
   end
 

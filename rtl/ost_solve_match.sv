@@ -109,6 +109,13 @@ module ost_solve_match
     if (target_issue) begin
       target_bin <= target_word[target_code[0]];
       target_bin_code <= target_code;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      target_bin_in_span <= 1'b0;
+    end else if (target_issue) begin
       target_bin_in_span <= target_code >= span_low;
     end
   end
@@ -288,11 +295,19 @@ module ost_solve_match
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      emit_last   <= 1'b0;
+      emit_beyond <= 1'b0;
+    end else if (emit) begin
+      emit_last   <= head_code == span_high;
+      emit_beyond <= centre_reached;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (emit) begin
       emit_code <= head_code;
       emit_bin <= head_bin;
-      emit_last <= head_code == span_high;
-      emit_beyond <= centre_reached;
       emit_centre <= head_centre;
       emit_below <= head_below;
       emit_count <= head_count;
@@ -312,7 +327,7 @@ module ost_solve_match
   end
 
   always_ff @(posedge clk) begin
-    numerator   <= (DIVISOR_W + 1)'(emit_centre - {emit_below, 1'b0});
+    numerator   <= (DIVISOR_W + 1)'(centre_add(emit_centre, ~{emit_below, 1'b0}, 1'b1));
     denominator <= emit_count;
     operand_tag <= {emit_code, emit_bin, emit_last, emit_beyond};
   end

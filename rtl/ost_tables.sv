@@ -147,8 +147,10 @@ module ost_tables #(
   // calibration reset cannot stall
   assign build.write_ready = !sweep_q && (!build_write_owner || (!fence && !write_yield));
 
-  assign write_addr = build_write_go ? build.write_addr : host.addr;
-  assign write_data = build_write_go ? build.write_data : host.wdata;
+  // The owner alone picks the write word, as host and build writes never go in the same spare state.
+  // This keeps the APB decode off the address and data of every macro.
+  assign write_addr = build_write_owner ? build.write_addr : host.addr;
+  assign write_data = build_write_owner ? build.write_data : host.wdata;
 
   // reads of one host copy from both sides take turns
   assign read_collision = host_read_request && build.read_valid &&

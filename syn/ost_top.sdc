@@ -7,6 +7,10 @@ set output_min [expr {0.05 * $clock_period}]
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
+# synthesis keeps no margin of its own, and a layout parts from its estimate by up to 3 percent,
+# so 50 ps of setup uncertainty holds that margin back for the layout
+set_clock_uncertainty -setup 50 [get_clocks clk]
+
 # data inputs
 # rst_n is left untimed before placement because it is unbuffered. cal_ack is asynchronous but is timed
 # like the rest, which the first flop of its synchronizer meets with room to spare.
