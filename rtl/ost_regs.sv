@@ -191,6 +191,7 @@ module ost_regs #(
   logic [EVENT_W-1:0] irq_status_q;
   logic [EVENT_W-1:0] irq_enable_q;
   logic [EVENT_W-1:0] irq_raw_q;
+  logic irq_q;
   logic hist_select_q;
   logic [TABLE_W-1:0] table_select_q;
   logic [15:0] word_index_high_q;
@@ -574,14 +575,17 @@ module ost_regs #(
     if (!rst_n) begin
       irq_status_q <= '0;
       irq_raw_q <= '0;
-      irq <= 1'b0;
+      irq_q <= 1'b0;
     end else begin
       irq_status_q <= (irq_status_q & ~((write_go && target_q == TARGET_IRQ_STATUS) ?
           pwdata[EVENT_W-1:0] & {EVENT_W{pstrb[0]}} : '0)) | events_now;
       irq_raw_q <= events_now;
-      irq <= |(irq_status_q & irq_enable_q);
+      irq_q <= |(irq_status_q & irq_enable_q);
     end
   end
+
+  // gated so that irq is low in the first cycle of rst_n too, before the synchronous reset acts
+  assign irq = irq_q && rst_n;
 
   // configuration out
   always_comb begin
