@@ -5,6 +5,19 @@ DV_BUILD ?= $(BUILD)/dv
 DV_FILE_LISTS := $(RTL_LIST) $(MACRO_LIST) dv/tb/tb.f
 DV_CPP := dv/model/ost_plant.cpp dv/model/ost_model.cpp dv/model/ost_dpi.cpp
 DV_RUNS := $(shell [ -f dv/tests/list.txt ] && sed -e 's/\#.*//' dv/tests/list.txt | awk 'NF {print $$1 ":" $$2}')
+PYTHON ?= python3
+
+# Entries of the list that run a script instead of the testbench: the relative rounds on expected
+# histograms, one-round spur reduction and the common curve over many rounds. Each exits non-zero
+# on failure.
+DV_SCRIPT_RUNS := plan_spur plan_drift
+DV_SCRIPT_plan_spur := dv/scripts/relative_rounds.py spur
+DV_SCRIPT_plan_drift := dv/scripts/relative_rounds.py drift
+
+$(addprefix test-,$(DV_SCRIPT_RUNS)): test-%: FORCE
+	mkdir -p $(DV_BUILD)/$*
+	$(PYTHON) $(DV_SCRIPT_$*) > $(DV_BUILD)/$*/script.log 2>&1 || { cat $(DV_BUILD)/$*/script.log; exit 1; }
+	@cat $(DV_BUILD)/$*/script.log
 
 define dv_test_rule
 test-$(1): FORCE
@@ -12,7 +25,7 @@ test-$(1): FORCE
 	@grep -q "^PASS test=" $$(DV_BUILD)/$(1)/sim.log
 endef
 
-$(foreach run,$(DV_RUNS),$(eval $(call dv_test_rule,$(word 1,$(subst :, ,$(run))),$(word 2,$(subst :, ,$(run))))))
+$(foreach run,$(filter-out $(addsuffix :%,$(DV_SCRIPT_RUNS)),$(DV_RUNS)),$(eval $(call dv_test_rule,$(word 1,$(subst :, ,$(run))),$(word 2,$(subst :, ,$(run))))))
 
 # the model's own hand-computed cases
 model-selftest: $(DV_BUILD)/model_selftest

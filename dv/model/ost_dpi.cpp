@@ -148,6 +148,7 @@ int model_lane_generation(int lane) { return model.lane_generation(lane); }
 long long model_commit_index() { return static_cast<long long>(model.commit_index()); }
 int model_commits() { return model.commits(); }
 int model_armed() { return model.armed() ? 1 : 0; }
+int model_timeout_alone() { return model.timeout_alone() ? 1 : 0; }
 
 int model_command_claim() { return model.command_claim(); }
 int model_command_release() { return model.command_release(); }

@@ -61,12 +61,16 @@ void Model::reset() {
     lane_generation_[lane] = 0;
     order_[lane] = static_cast<uint8_t>(lane);
   }
+  out_map_ = map_;
+  out_map_generation_ = 0;
+  map_changes_.clear();
   spare_ = kModelLanes;
   spare_state_ = kSpareFree;
   spare_lane_ = 0;
   generation_ = 0;
   commit_index_ = 0;
   commits_ = 0;
+  timeout_alone_ = false;
   armed_ = Armed();
   pulse_since_word_ = false;
   command_pending_ = false;
@@ -113,22 +117,43 @@ void Model::take(int64_t cycle, const std::array<uint16_t, kModelLanes>& raw_cod
   queue_.push_back(index);
 
   if (command_pending_ && command_cycle_ == cycle) run_command(false);
-  select_word(cycle, index, boundary);
   if (command_pending_ && command_cycle_ == cycle) run_command(true);
+  select_word(cycle, index, boundary);
+  complete_selected(cycle);
 }
 
 // commit word selection of a host-armed commit
 void Model::select_word(int64_t cycle, uint64_t index, bool boundary) {
   if (!armed_.active || !armed_.exact || armed_.selected || cycle < armed_.arm_cycle) return;
   bool select = true;
+  bool by_timeout = false;
   if (armed_.policy == 1) {
     const bool timed_out = armed_.timeout != 0 && cycle >= armed_.arm_cycle + armed_.timeout;
     select = boundary || armed_.remembered || timed_out;
+    by_timeout = timed_out && !boundary && !armed_.remembered;
   }
   if (select) {
     armed_.selected = true;
+    armed_.by_timeout = by_timeout;
     armed_.selected_index = index;
+    armed_.selected_cycle = cycle;
   }
+}
+
+// The selection cycle is the one after the word's own, so the commands of that cycle still see the
+// commit armed. The map, the spare and the generations change at its end, and the output takes the
+// new map up at the marked word.
+void Model::complete_selected(int64_t cycle) {
+  if (!armed_.active || !armed_.exact || !armed_.selected || cycle <= armed_.selected_cycle) return;
+  install(armed_.lane);
+  commit_index_ = armed_.selected_index;
+  MapChange change;
+  change.index = armed_.selected_index;
+  change.map = map_;
+  change.generation = generation_;
+  change.by_timeout = armed_.by_timeout;
+  map_changes_.push_back(change);
+  armed_ = Armed();
 }
 
 void Model::idle_cycle(int64_t cycle, bool boundary) {
@@ -138,6 +163,7 @@ void Model::idle_cycle(int64_t cycle, bool boundary) {
       cycle >= armed_.arm_cycle)
     armed_.remembered = true;
   if (command_pending_ && command_cycle_ == cycle) run_command(true);
+  complete_selected(cycle);
 }
 
 void Model::schedule_command(int kind, int lane, int policy, uint32_t timeout,
@@ -150,7 +176,8 @@ void Model::schedule_command(int kind, int lane, int policy, uint32_t timeout,
   command_cycle_ = command_cycle;
 }
 
-// arming comes before the selection of its cycle, a cancel after it
+// In a word's own cycle, arming and a cancel both come before its selection, and a cancel in the
+// selection cycle that follows finds the word already selected.
 void Model::run_command(bool after_selection) {
   const bool is_cancel = command_kind_ == kCommandCancel;
   if (is_cancel != after_selection) return;
@@ -175,6 +202,7 @@ int64_t Model::oldest_cycle() const {
 }
 
 int Model::output(int64_t cycle, bool marker) {
+  complete_selected(cycle - 1);
   if (queue_.empty()) return kOutputNoWord;
   const uint64_t index = queue_.front();
   queue_.pop_front();
@@ -183,29 +211,37 @@ int Model::output(int64_t cycle, bool marker) {
   out_index_ = index;
 
   int error = kOutputOk;
-  const bool expected_here = armed_.active && armed_.exact && armed_.selected &&
-                             armed_.selected_index == index;
-  if (marker) {
-    if (!armed_.active) {
-      error = kOutputUnexpectedMarker;
-    } else {
-      if (armed_.exact && !expected_here) error = kOutputWrongMarkerWord;
-      if (!armed_.exact && armed_.policy == 1 && !word.boundary && !word.pulse_before)
+  const bool expected_here = !map_changes_.empty() && map_changes_.front().index == index;
+  if (marker && !expected_here) {
+    if (armed_.active && !armed_.exact) {
+      if (armed_.policy == 1 && !word.boundary && !word.pulse_before)
         error = kOutputWrongMarkerWord;
       install(armed_.lane);
       commit_index_ = index;
+      out_map_ = map_;
+      out_map_generation_ = generation_;
+      ++commits_;
+      timeout_alone_ = false;
       armed_ = Armed();
+    } else {
+      error = armed_.active || !map_changes_.empty() ? kOutputWrongMarkerWord
+                                                     : kOutputUnexpectedMarker;
     }
   } else if (expected_here) {
-    error = kOutputMissingMarker;
+    if (!marker) error = kOutputMissingMarker;
+    out_map_ = map_changes_.front().map;
+    out_map_generation_ = map_changes_.front().generation;
+    timeout_alone_ = map_changes_.front().by_timeout;
+    map_changes_.pop_front();
+    ++commits_;
   }
 
   for (int slot = 0; slot < kModelLanes; ++slot) {
     const int lane = word.order[slot];
-    out_slot_[slot] = tables_[map_[lane]][word.code[lane]];
+    out_slot_[slot] = tables_[out_map_[lane]][word.code[lane]];
     out_overrange_[slot] = (word.overrange >> lane) & 1;
   }
-  out_generation_ = generation_;
+  out_generation_ = out_map_generation_;
   return error;
 }
 
@@ -222,7 +258,6 @@ void Model::install(int lane) {
   spare_lane_ = lane;
   generation_ = (generation_ + 1) & 0xFFFF;
   lane_generation_[lane] = generation_;
-  ++commits_;
 }
 
 int Model::arm(int kind, int lane, int policy, int64_t arm_cycle, uint32_t timeout) {
@@ -461,14 +496,17 @@ int Model::solve_loaded(int target) {
   return result;
 }
 
-// an armed commit whose word is not selected is disarmed
+// An armed commit whose word is not selected is disarmed, and the spare is classified by its
+// content: a build result, armed by the scheduler or by a host commit from READY, becomes FREE.
 void Model::calibration_reset() {
-  if (!armed_.active || armed_.selected) return;
-  if (armed_.kind == kArmBuild)
+  if (armed_.active && armed_.selected) return;
+  if (armed_.active) {
+    const bool build_result = armed_.kind == kArmBuild || armed_.previous_state == kSpareReady;
+    spare_state_ = build_result ? kSpareFree : armed_.previous_state;
+    armed_ = Armed();
+  } else if (spare_state_ == kSpareReady || spare_state_ == kSpareBuild) {
     spare_state_ = kSpareFree;
-  else
-    spare_state_ = armed_.previous_state;
-  armed_ = Armed();
+  }
 }
 
 void Model::arm_build(int target, int policy) {

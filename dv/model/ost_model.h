@@ -155,6 +155,7 @@ class Model {
   uint64_t commit_index() const { return commit_index_; }
   int commits() const { return commits_; }
   bool armed() const { return armed_.active; }
+  bool timeout_alone() const { return timeout_alone_; }
 
   // host commands, returning the expected CMD_STATUS code
   int command_claim();
@@ -201,10 +202,21 @@ class Model {
     uint32_t timeout = 0;
     bool remembered = false;
     bool selected = false;
+    bool by_timeout = false;
     uint64_t selected_index = 0;
+    int64_t selected_cycle = 0;
+  };
+
+  // map and generation that the output takes up at a marked word
+  struct MapChange {
+    uint64_t index = 0;
+    std::array<int, kModelLanes> map{};
+    int generation = 0;
+    bool by_timeout = false;
   };
 
   void install(int lane);
+  void complete_selected(int64_t cycle);
   void run_command(bool after_selection);
   void select_word(int64_t cycle, uint64_t index, bool boundary);
   int arm(int kind, int lane, int policy, int64_t arm_cycle, uint32_t timeout);
@@ -218,6 +230,7 @@ class Model {
   std::array<int, kModelLanes> lane_generation_{};
   uint64_t commit_index_ = 0;
   int commits_ = 0;
+  bool timeout_alone_ = false;
   Armed armed_;
   bool pulse_since_word_ = false;
   bool command_pending_ = false;
@@ -236,6 +249,9 @@ class Model {
 
   std::vector<Word> history_;
   std::deque<uint64_t> queue_;
+  std::array<int, kModelLanes> out_map_{};
+  int out_map_generation_ = 0;
+  std::deque<MapChange> map_changes_;
   std::array<int, kModelLanes> out_slot_{};
   std::array<int, kModelLanes> out_overrange_{};
   int out_generation_ = 0;

@@ -312,9 +312,20 @@ void path_cases() {
   CHECK_EQ(model.output(111, true), ost::kOutputOk);
   CHECK_EQ(model.commit_index(), 5);
   CHECK_EQ(model.expected_generation(), 1);
+  CHECK_EQ(model.timeout_alone(), true);
   CHECK_EQ(model.output(112, true), ost::kOutputUnexpectedMarker);
 
-  // a cancel in the selection cycle loses, one cycle earlier it wins
+  // a pulse remembered before the timeout: selected for both reasons, not the timeout alone
+  model.reset();
+  CHECK_EQ(model.command_claim(), ost::kCommandOk);
+  CHECK_EQ(model.command_commit(4, 1, 100, 5), ost::kCommandOk);
+  model.idle_cycle(101, true);
+  for (int cycle = 102; cycle < 106; ++cycle) model.idle_cycle(cycle, false);
+  model.take(106, codes, 0, false);
+  CHECK_EQ(model.output(112, true), ost::kOutputOk);
+  CHECK_EQ(model.timeout_alone(), false);
+
+  // the word of cycle 204 is selected in cycle 205, so a cancel there loses and one in 204 wins
   for (int offset = 0; offset < 2; ++offset) {
     model.reset();
     CHECK_EQ(model.command_claim(), ost::kCommandOk);
@@ -323,13 +334,41 @@ void path_cases() {
     CHECK_EQ(model.command_result(), -1);
     model.take(200, codes, 0, false);
     CHECK_EQ(model.command_result(), ost::kCommandOk);
-    model.schedule_command(ost::kCommandCancel, 0, 0, 0, 204 - offset);
+    model.schedule_command(ost::kCommandCancel, 0, 0, 0, 205 - offset);
     model.take(203, codes, 0, false);
     model.take(204, codes, 0, true);
-    CHECK_EQ(model.command_result(), offset == 0 ? ost::kCommandNotAllowed : ost::kCommandOk);
     CHECK_EQ(model.armed_selected(), offset == 0);
     CHECK_EQ(model.spare_state(), offset == 0 ? ost::kSpareArmed : ost::kSpareHost);
+    model.take(205, codes, 0, false);
+    CHECK_EQ(model.command_result(), offset == 0 ? ost::kCommandNotAllowed : ost::kCommandOk);
+    CHECK_EQ(model.armed(), false);
+    CHECK_EQ(model.spare_state(), offset == 0 ? ost::kSparePrevious : ost::kSpareHost);
+    CHECK_EQ(model.generation(), offset == 0 ? 1 : 0);
+    CHECK_EQ(model.map(6), offset == 0 ? 16 : 6);
   }
+
+  // the map, the spare and the generation change at the end of the selection cycle, and the
+  // output takes the new map up at the marked word
+  model.reset();
+  CHECK_EQ(model.command_claim(), ost::kCommandOk);
+  model.schedule_command(ost::kCommandCommit, 2, 0, 0, 400);
+  model.take(399, codes, 0, false);
+  model.take(400, codes, 0, false);
+  CHECK_EQ(model.spare_state(), ost::kSpareArmed);
+  model.take(401, codes, 0, false);
+  CHECK_EQ(model.spare_state(), ost::kSparePrevious);
+  CHECK_EQ(model.spare(), 2);
+  CHECK_EQ(model.map(2), 16);
+  CHECK_EQ(model.generation(), 1);
+  CHECK_EQ(model.commit_index(), 1);
+  CHECK_EQ(model.commits(), 0);
+  CHECK_EQ(model.output(405, false), ost::kOutputOk);
+  CHECK_EQ(model.expected_generation(), 0);
+  CHECK_EQ(model.output(406, true), ost::kOutputOk);
+  CHECK_EQ(model.expected_generation(), 1);
+  CHECK_EQ(model.commits(), 1);
+  CHECK_EQ(model.output(407, false), ost::kOutputOk);
+  CHECK_EQ(model.expected_generation(), 1);
 
   // a pulse in the arming cycle without a word selects the next word
   model.reset();
@@ -354,6 +393,26 @@ void path_cases() {
   CHECK_EQ(model.spare_state(), ost::kSpareHost);
   CHECK_EQ(model.command_release(), ost::kCommandOk);
   CHECK_EQ(model.spare_state(), ost::kSpareFree);
+
+  // calibration reset: the spare by its content
+  model.reset();
+  model.arm_build(2, 1);
+  CHECK_EQ(model.command_cancel(), ost::kCommandOk);
+  CHECK_EQ(model.spare_state(), ost::kSpareReady);
+  CHECK_EQ(model.command_commit(3, 1, 400, 0), ost::kCommandNotAllowed);
+  CHECK_EQ(model.command_commit(2, 1, 400, 0), ost::kCommandOk);
+  model.calibration_reset();
+  CHECK_EQ(model.spare_state(), ost::kSpareFree);
+  CHECK_EQ(model.armed(), false);
+  model.arm_build(5, 1);
+  CHECK_EQ(model.command_cancel(), ost::kCommandOk);
+  model.calibration_reset();
+  CHECK_EQ(model.spare_state(), ost::kSpareFree);
+  CHECK_EQ(model.command_claim(), ost::kCommandOk);
+  CHECK_EQ(model.command_commit(7, 0, 500, 0), ost::kCommandOk);
+  model.calibration_reset();
+  CHECK_EQ(model.spare_state(), ost::kSpareHost);
+  CHECK_EQ(model.map(7), 7);
 }
 
 void plant_cases() {

@@ -81,6 +81,9 @@ module ost_tb;
   bit claim_blocked;
   bit arm_loose;
   int boundary_permille;
+  bit boundary_in_gaps;
+  bit check_first_reset_cycle;
+  logic [1:0] forced_inputs[longint];
 
   // output statistics since the last block reset
   longint first_output_cycle;
@@ -174,11 +177,20 @@ module ost_tb;
   initial begin : monitor
     logic [LANES*CODE_W-1:0] code_next;
     logic [LANES-1:0] overrange_next;
+    logic valid_next;
+    logic boundary_next;
     forever begin
       @(posedge clk);
 
       if (!rst_n) begin
         if (!in_reset) begin
+          if (check_first_reset_cycle) begin
+            if (m_axis_tvalid) fail("m_axis_tvalid high in the first cycle of rst_n");
+            if (psel && penable && pready)
+              fail("an APB transfer completed in the first cycle of rst_n");
+            if (cal_req) fail("cal_req high in the first cycle of rst_n");
+            if (irq) fail("irq high in the first cycle of rst_n");
+          end
           model_reset();
           in_reset = 1'b1;
           checking = 1'b1;
@@ -239,8 +251,15 @@ module ost_tb;
       end
       adc_code <= code_next;
       adc_overrange <= overrange_next;
-      adc_valid <= traffic_draw(100) < valid_percent;
-      acq_boundary <= traffic_draw(1000) < boundary_permille;
+      valid_next = traffic_draw(100) < valid_percent;
+      boundary_next = traffic_draw(1000) < boundary_permille;
+      if (boundary_in_gaps && valid_next) boundary_next = 1'b0;
+      if (forced_inputs.exists(cycle + 1)) begin
+        {valid_next, boundary_next} = forced_inputs[cycle+1];
+        forced_inputs.delete(cycle + 1);
+      end
+      adc_valid <= valid_next;
+      acq_boundary <= boundary_next;
       cycle <= cycle + 1;
 
       if (cycle == watchdog_limit) begin
@@ -319,6 +338,20 @@ module ost_tb;
       fail($sformatf("%s = 0x%08h, expected 0x%08h (mask 0x%08h)", name, data, expected, mask));
   endtask
 
+  // a register check whose setup phase is the next rising edge
+  task automatic reg_check_aligned(input logic [APB_ADDR_W-1:0] address,
+                                   input logic [31:0] expected, input logic [31:0] mask,
+                                   input string name);
+    logic [31:0] data;
+    bit error;
+    apb_transfer(1'b0, address, '0, 4'h0, 1'b1, data, error);
+    if (error) fail($sformatf("read of 0x%04h gave pslverr", address));
+    if (last_waits != 0)
+      fail($sformatf("register read of 0x%04h took %0d wait states", address, last_waits));
+    if ((data & mask) !== (expected & mask))
+      fail($sformatf("%s = 0x%08h, expected 0x%08h (mask 0x%08h)", name, data, expected, mask));
+  endtask
+
   // write CMD and check CMD_STATUS, returning the command cycle
   task automatic command(input logic [31:0] bits, input int expected_code,
                          output longint command_cycle);
@@ -358,6 +391,29 @@ module ost_tb;
           "command %0d lane %0d: CMD_STATUS 0x%03h, expected code %0d", kind, lane, status, expected
           ));
     end
+  endtask
+
+  // A spare command whose APB setup phase follows the edge the caller has just waited for, so its
+  // command cycle is three cycles after that edge.
+  task automatic aligned_command(input int kind, input int lane, output longint command_cycle);
+    logic [31:0] unused;
+    logic [31:0] status;
+    bit error;
+    int expected;
+    apb_transfer(1'b1, REG_CMD, command_bit(kind) | (lane << CMD_LANE_LSB), 4'hF, 1'b1, unused,
+                 error);
+    command_cycle = last_access_cycle + 1;
+    model_schedule_command(kind, lane, commit_policy, boundary_timeout, command_cycle);
+    if (error) fail($sformatf("command %0d gave pslverr", kind));
+    reg_read(REG_CMD_STATUS, status);
+    expected = model_command_result();
+    if (expected < 0)
+      fail($sformatf("command %0d: the model never reached its command cycle", kind));
+    else if (int'(status[3:0]) != expected || status[8] != (expected != 0))
+      fail(
+          $sformatf(
+          "command %0d lane %0d: CMD_STATUS 0x%03h, expected code %0d", kind, lane, status, expected
+          ));
   endtask
 
   task automatic set_policy(input int policy, input int timeout);
@@ -443,20 +499,27 @@ module ost_tb;
     end
   endtask
 
+  // A commit can land between two of these reads, so each expected value is taken at the falling
+  // edge before its setup phase, after the model has seen the last rising edge.
   task automatic check_map();
+    logic [31:0] expected;
     for (int r = 0; r < LANES / 4; r++) begin
-      logic [31:0] expected;
+      @(negedge clk);
       expected = '0;
       for (int j = 0; j < 4; j++) expected[8*j+:5] = 5'(model_map(4 * r + j));
-      reg_check(REG_MAP0 + 16'(4 * r), expected, 32'h1F1F_1F1F, $sformatf("MAP%0d", r));
+      reg_check_aligned(REG_MAP0 + 16'(4 * r), expected, 32'h1F1F_1F1F, $sformatf("MAP%0d", r));
     end
-    reg_check(REG_GENERATION, model_generation(), 32'hFFFF, "GENERATION");
-    for (int r = 0; r < LANES / 2; r++)
-      reg_check(REG_LANE_GEN0 + 16'(4 * r), {
-                16'(model_lane_generation(2 * r + 1)), 16'(model_lane_generation(2 * r))},
-                32'hFFFF_FFFF, $sformatf("LANE_GEN%0d", r));
-    reg_check(REG_STATUS, {11'd0, 5'(model_spare()), 1'b0, 3'(model_spare_state()), 12'd0},
-              32'h001F_7000, "STATUS spare table and state");
+    @(negedge clk);
+    reg_check_aligned(REG_GENERATION, model_generation(), 32'hFFFF, "GENERATION");
+    for (int r = 0; r < LANES / 2; r++) begin
+      @(negedge clk);
+      reg_check_aligned(REG_LANE_GEN0 + 16'(4 * r), {
+                        16'(model_lane_generation(2 * r + 1)), 16'(model_lane_generation(2 * r))},
+                        32'hFFFF_FFFF, $sformatf("LANE_GEN%0d", r));
+    end
+    @(negedge clk);
+    reg_check_aligned(REG_STATUS, {11'd0, 5'(model_spare()), 1'b0, 3'(model_spare_state()), 12'd0},
+                      32'h001F_7000, "STATUS spare table and state");
   endtask
 
   // output words as text, one word of 12.4 samples a line, for the spur measurement
@@ -641,6 +704,8 @@ module ost_tb;
     in_reset = 1'b0;
     valid_percent = 100;
     boundary_permille = 0;
+    boundary_in_gaps = 1'b0;
+    check_first_reset_cycle = 1'b0;
     trace_words = 0;
     capture_file = 0;
     capture_left = 0;

@@ -182,6 +182,7 @@ package ost_tb_pkg;
   import "DPI-C" function longint model_commit_index();
   import "DPI-C" function int model_commits();
   import "DPI-C" function int model_armed();
+  import "DPI-C" function int model_timeout_alone();
   import "DPI-C" function int model_command_claim();
   import "DPI-C" function int model_command_release();
   import "DPI-C" function int model_command_discard();

@@ -959,6 +959,538 @@ task automatic test_spurs();
   capture("after", 4096);
 endtask
 
+// Waits for the next commit to reach the output and checks its index and its interrupt bits
+// against the model. IRQ_STATUS is cleared afterwards, so the next check sees only its own commit.
+task automatic await_commit(input int commits_before, input int limit, input string name);
+  logic [31:0] status;
+  longint index;
+  for (int i = 0; i < limit && model_commits() == commits_before; i++) wait_cycles(POLL_GAP);
+  if (model_commits() == commits_before) begin
+    fail($sformatf("%s: no commit within %0d cycles", name, limit * int'(POLL_GAP)));
+    return;
+  end
+  read_wide(REG_COMMIT_INDEX_LO, index);
+  if (index != model_commit_index())
+    fail($sformatf("%s: COMMIT_INDEX %0d, marked word %0d", name, index, model_commit_index()));
+  reg_read(REG_IRQ_STATUS, status);
+  if (!status[2]) fail($sformatf("%s: IRQ_STATUS.COMMIT not set", name));
+  if (int'(status[3]) != model_timeout_alone())
+    fail($sformatf(
+         "%s: IRQ_STATUS.BOUNDARY_TIMEOUT %0d, expected %0d", name, status[3], model_timeout_alone()
+         ));
+  note($sformatf("%s: word %0d marked, timeout alone %0d", name, index, model_timeout_alone()));
+  reg_write(REG_IRQ_STATUS, '1);
+  check_map();
+endtask
+
+// ADC inputs of a set cycle, bit 1 adc_valid and bit 0 acq_boundary
+localparam int INPUTS_RANDOM = -1;
+localparam int INPUTS_GAP = 0;
+localparam int INPUTS_GAP_PULSE = 1;
+localparam int INPUTS_WORD = 2;
+localparam int INPUTS_WORD_PULSE = 3;
+
+// A host commit or revert at a known arming cycle, with the ADC inputs of chosen cycles around it
+// set (INPUTS_RANDOM leaves the cycle to the traffic): before_inputs in the cycle
+// before the arming cycle, arm_inputs in it, then quiet_cycles cycles without a word, of which
+// the one at pulse_offset carries a pulse.
+task automatic timed_commit(input int kind, input int lane, input int before_inputs,
+                            input int arm_inputs, input int quiet_cycles, input int pulse_offset,
+                            output longint command_cycle);
+  longint arm_cycle;
+  reg_write(REG_IRQ_STATUS, '1);
+  @(posedge clk);
+  arm_cycle = cycle + 3;
+  if (before_inputs >= 0) forced_inputs[arm_cycle-1] = 2'(before_inputs);
+  if (arm_inputs >= 0) forced_inputs[arm_cycle] = 2'(arm_inputs);
+  for (int offset = 1; offset <= quiet_cycles; offset++) begin
+    int inputs;
+    inputs = offset == pulse_offset ? INPUTS_GAP_PULSE : INPUTS_GAP;
+    forced_inputs[arm_cycle+longint'(offset)] = 2'(inputs);
+  end
+  aligned_command(kind, lane, command_cycle);
+  if (command_cycle != arm_cycle)
+    fail($sformatf("command cycle %0d, the test expected %0d", command_cycle, arm_cycle));
+endtask
+
+// boundary policy with pulses only in cycles without a word, a pulse in the arming cycle, and the
+// boundary timeout at T nonzero and at 0
+task automatic test_boundary_gap();
+  int lane;
+  int commits;
+  int timeout;
+  longint command_cycle;
+  logic [31:0] status;
+  plant_raw_codes(10_000);
+  valid_percent = 60;
+  wait_init_done();
+  lane = setup_draw(LANES);
+  host_command(KIND_CLAIM, 0);
+  load_spare(32);
+
+  // pulses between words only, no timeout
+  boundary_in_gaps  = 1'b1;
+  boundary_permille = 25;
+  set_policy(1, 0);
+  for (int i = 0; i < 8; i++) begin
+    commits = model_commits();
+    timed_commit(i == 0 ? KIND_COMMIT : KIND_REVERT, lane, INPUTS_RANDOM, INPUTS_RANDOM, 0, 0,
+                 command_cycle);
+    await_commit(commits, 400, $sformatf("gap pulse %0d", i));
+  end
+
+  // a pulse without a word in the cycle before the arming cycle is not remembered
+  boundary_permille = 0;
+  commits = model_commits();
+  timed_commit(KIND_REVERT, 0, INPUTS_GAP_PULSE, INPUTS_GAP, 0, 0, command_cycle);
+  wait_cycles(600);
+  if (model_commits() != commits) fail("a pulse before the arming cycle selected a word");
+  reg_read(REG_STATUS, status);
+  if (!status[STATUS_ARMED]) fail("STATUS.ARMED low with the revert waiting for a pulse");
+  forced_inputs[cycle+4] = 2'(INPUTS_GAP_PULSE);
+  await_commit(commits, 100, "gap pulse after a waiting revert");
+
+  // a pulse in the arming cycle, without a word and with one
+  for (int i = 0; i < 4; i++) begin
+    commits = model_commits();
+    timed_commit(KIND_REVERT, 0, INPUTS_GAP, (i & 1) != 0 ? INPUTS_WORD_PULSE : INPUTS_GAP_PULSE, 0,
+                 0, command_cycle);
+    await_commit(commits, 100, $sformatf("pulse in the arming cycle, word %0d", i & 1));
+  end
+
+  // timeout alone, then a gap pulse before the timeout, then a gap pulse and the timeout reached
+  // by the same word
+  boundary_in_gaps = 1'b0;
+  for (int i = 0; i < 3; i++) begin
+    timeout = i == 2 ? 6 : 40 + setup_draw(200);
+    set_policy(1, timeout);
+    commits = model_commits();
+    case (i)
+      0: timed_commit(KIND_REVERT, 0, INPUTS_GAP, INPUTS_GAP, 0, 0, command_cycle);
+      1:
+      timed_commit(KIND_REVERT, 0, INPUTS_GAP, INPUTS_GAP, timeout / 2, timeout / 2, command_cycle);
+      default: timed_commit(KIND_REVERT, 0, INPUTS_GAP, INPUTS_GAP, timeout + 2, 2, command_cycle);
+    endcase
+    await_commit(commits, 40, $sformatf("timeout %0d case %0d", timeout, i));
+  end
+
+  // T = 0 never selects without a pulse, and a later write of T waits for the next commit
+  set_policy(1, 0);
+  commits = model_commits();
+  timed_commit(KIND_REVERT, 0, INPUTS_GAP, INPUTS_WORD, 0, 0, command_cycle);
+  wait_cycles(3000);
+  reg_write(REG_BOUNDARY_TIMEOUT, 20);
+  wait_cycles(1000);
+  if (model_commits() != commits) fail("a commit without a pulse at T = 0");
+  reg_read(REG_STATUS, status);
+  if (!status[STATUS_ARMED]) fail("STATUS.ARMED low at T = 0 without a pulse");
+  host_command(KIND_CANCEL, 0);
+  check_map();
+  boundary_timeout = 20;
+  commits = model_commits();
+  timed_commit(KIND_REVERT, 0, INPUTS_GAP, INPUTS_GAP, 0, 0, command_cycle);
+  await_commit(commits, 40, "timeout written while the previous commit was armed");
+  wait_cycles(200);
+endtask
+
+// starts a round over the sub-ADCs of mask at the given commit policy
+task automatic start_round(input logic [15:0] mask, input int record_log2, input int lfsr_seed,
+                           input int policy);
+  reg_write(REG_RECORD_LOG2, record_log2);
+  reg_write(REG_LFSR_SEED, lfsr_seed);
+  reg_write(REG_LANE_MASK, 32'(mask));
+  reg_write(REG_CTRL, (1 << CTRL_START) | (policy << CTRL_COMMIT_POLICY));
+  start_cycle   = last_access_cycle + 1;
+  commit_policy = policy;
+endtask
+
+// The build result of lane waits in WAIT_COMMIT, then the host cancels it. STATUS.LANE is checked
+// only when no further calibration of the round can have taken it over.
+task automatic cancel_build(input int lane, input int record_log2, input int lfsr_seed,
+                            input bit last_in_round);
+  logic [31:0] status;
+  int result;
+  predict_calibration(lane, record_log2, lfsr_seed, result);
+  if (result != int'(RESULT_OK))
+    fail($sformatf("lane %0d: the model refused with %0d", lane, result));
+  poll_state(SEQ_WAIT_COMMIT, status);
+  if (status[3:0] != SEQ_WAIT_COMMIT) fail("WAIT_COMMIT not seen");
+  host_command(KIND_CANCEL, 0);
+  wait_cycles(8);
+  reg_read(REG_STATUS, status);
+  if (status[11:8] != RESULT_CANCELLED || (last_in_round && int'(status[7:4]) != lane))
+    fail($sformatf("after the cancel: STATUS.RESULT %0d lane %0d", status[11:8], status[7:4]));
+  if (status[14:12] != SPARE_READY || int'(status[27:24]) != lane)
+    fail($sformatf(
+         "after the cancel: STATUS.SPARE_STATE %0d SPARE_LANE %0d, expected READY (4) and %0d",
+         status[14:12],
+         status[27:24],
+         lane
+         ));
+  check_map();
+endtask
+
+// with the spare in READY the next record must not start
+task automatic check_no_record(input int cycles, input longint record_before);
+  logic [31:0] status;
+  longint record_index;
+  bit seen[4];
+  for (int waited = 0; waited < cycles; waited += 200) begin
+    wait_cycles(200);
+    reg_read(REG_STATUS, status);
+    if (!status[STATUS_BUSY]) fail("STATUS.BUSY low while the round waits for the spare");
+    if (status[3:0] inside {SEQ_ACCUMULATE, SEQ_STATS, SEQ_CLAIM, SEQ_SOLVE, SEQ_WAIT_COMMIT})
+      fail($sformatf("SEQ_STATE %0d with the spare in READY", status[3:0]));
+    if (status[14:12] != SPARE_READY)
+      fail($sformatf("SPARE_STATE %0d while waiting", status[14:12]));
+    if (status[3:0] < 4) seen[status[1:0]] = 1'b1;
+  end
+  read_wide(REG_RECORD_INDEX_LO, record_index);
+  if (record_index != record_before)
+    fail($sformatf(
+         "RECORD_INDEX moved from %0d to %0d with the spare in READY", record_before, record_index
+         ));
+  note($sformatf("waiting for the spare, SEQ_STATE seen: IDLE %0d CLEAR %0d", seen[0], seen[1]));
+endtask
+
+// the next calibration of the round opens its record after the given cycle
+task automatic check_record_after(input longint after_cycle);
+  logic [31:0] status;
+  longint record_index;
+  poll_state(SEQ_ACCUMULATE, status);
+  wait_record_closed(status);
+  read_wide(REG_RECORD_INDEX_LO, record_index);
+  if (model_word_cycle(record_index) <= after_cycle)
+    fail($sformatf(
+         "record opened in cycle %0d, before the spare was released in cycle %0d",
+         model_word_cycle(
+             record_index
+         ),
+         after_cycle
+         ));
+endtask
+
+// spare states around cancelled commits and the calibration reset
+task automatic test_spare_states();
+  int lanes[6];
+  int result;
+  int commits;
+  int lfsr_seed;
+  longint record_index;
+  longint command_cycle;
+  logic [31:0] status;
+  inl_plant(2000, 1'b0, 300);
+  plant_uniform(1_000_000, 1_500_000);
+  valid_percent  = 95;
+  watchdog_limit = 6_000_000;
+  wait_init_done();
+
+  // The INL limit is opened, because the sampling spread of a short record can reach it and
+  // every build here must be accepted.
+  set_limit(REG_LIM_INL, 'h400);
+
+  // the two pairs in increasing order, because a round takes its sub-ADCs that way
+  lanes[0] = setup_draw(LANES);
+  for (int i = 1; i < 6; i++) lanes[i] = (lanes[0] + 2 * i + 1) % LANES;
+  for (int i = 0; i < 4; i += 2)
+    if (lanes[i] > lanes[i+1]) begin
+      int swap;
+      swap = lanes[i];
+      lanes[i] = lanes[i+1];
+      lanes[i+1] = swap;
+    end
+  reg_write(REG_BOUNDARY_TIMEOUT, 0);
+
+  // a cancelled build result blocks the next record until DISCARD
+  lfsr_seed = random_seed();
+  start_round((16'd1 << lanes[0]) | (16'd1 << lanes[1]), 14, lfsr_seed, 1);
+  cancel_build(lanes[0], 14, lfsr_seed, 1'b0);
+  read_wide(REG_RECORD_INDEX_LO, record_index);
+  check_no_record(6000, record_index);
+  @(posedge clk);
+  aligned_command(KIND_DISCARD, 0, command_cycle);
+  reg_check(REG_STATUS, {17'd0, 3'(SPARE_FREE), 12'd0}, 32'h0000_7000, "STATUS after DISCARD");
+  boundary_permille = 5;
+  commits = model_commits();
+  check_record_after(command_cycle);
+  read_wide(REG_RECORD_INDEX_LO, record_index);
+  result = model_calibrate(record_index, 14, lanes[1], lfsr_seed, 1);
+  if (result != int'(RESULT_OK))
+    fail($sformatf("model refused lane %0d with %0d", lanes[1], result));
+  model_arm_build(lanes[1], 1);
+  check_calibration(lanes[1], result, commits);
+  boundary_permille = 0;
+
+  // a cancelled build result blocks the next record until a host COMMIT to its own lane
+  lfsr_seed = random_seed();
+  start_round((16'd1 << lanes[2]) | (16'd1 << lanes[3]), 14, lfsr_seed, 1);
+  cancel_build(lanes[2], 14, lfsr_seed, 1'b0);
+  read_wide(REG_RECORD_INDEX_LO, record_index);
+  check_no_record(4000, record_index);
+  set_policy(0, 0);
+  host_command(KIND_COMMIT, (lanes[2] + 1) % LANES);
+  commits = model_commits();
+  @(posedge clk);
+  aligned_command(KIND_COMMIT, lanes[2], command_cycle);
+  await_commit(commits, 20, "host commit of a READY build result");
+  commits = model_commits();
+  check_record_after(command_cycle);
+  read_wide(REG_RECORD_INDEX_LO, record_index);
+  result = model_calibrate(record_index, 14, lanes[3], lfsr_seed, 1);
+  if (result != int'(RESULT_OK))
+    fail($sformatf("model refused lane %0d with %0d", lanes[3], result));
+  model_arm_build(lanes[3], 0);
+  check_calibration(lanes[3], result, commits);
+  check_table(model_map(lanes[2]), 1);
+
+  // a cancelled revert returns to PREVIOUS, and a new REVERT is allowed
+  set_policy(1, 0);
+  host_command(KIND_REVERT, 0);
+  reg_check(REG_STATUS, {4'd0, 4'(lanes[3]), 9'd0, 3'(SPARE_ARMED), 12'd0}, 32'h0F00_7000,
+            "STATUS with the revert armed");
+  host_command(KIND_CANCEL, 0);
+  reg_check(REG_STATUS, {4'd0, 4'(lanes[3]), 9'd0, 3'(SPARE_PREVIOUS), 12'd0}, 32'h0F00_7000,
+            "STATUS after the cancelled revert");
+  check_map();
+  commits = model_commits();
+  timed_commit(KIND_REVERT, 0, INPUTS_GAP, INPUTS_GAP, 20, 20, command_cycle);
+  await_commit(commits, 20, "revert after a cancelled revert");
+
+  // the calibration reset with a build result armed frees the spare
+  lfsr_seed = random_seed();
+  start_calibration(lanes[4], 14, lfsr_seed, 1);
+  commits = model_commits();
+  predict_calibration(lanes[4], 14, lfsr_seed, result);
+  if (result != int'(RESULT_OK))
+    fail($sformatf("model refused lane %0d with %0d", lanes[4], result));
+  poll_state(SEQ_WAIT_COMMIT, status);
+  if (status[3:0] != SEQ_WAIT_COMMIT) fail("WAIT_COMMIT not seen");
+  reg_write(REG_CTRL, (1 << CTRL_CAL_RESET) | (1 << CTRL_COMMIT_POLICY));
+  model_calibration_reset();
+  check_calibration(lanes[4], int'(RESULT_RESET_ABORT), commits);
+  reg_read(REG_STATUS, status);
+  if (status[STATUS_ARMED]) fail("STATUS.ARMED high after the calibration reset");
+
+  // a host COMMIT of a READY build result, hit by the calibration reset, leaves the spare FREE
+  lfsr_seed = random_seed();
+  start_calibration(lanes[5], 14, lfsr_seed, 1);
+  commits = model_commits();
+  cancel_build(lanes[5], 14, lfsr_seed, 1'b1);
+  host_command(KIND_COMMIT, lanes[5]);
+  reg_check(REG_STATUS, {17'd0, 3'(SPARE_ARMED), 12'd0}, 32'h0000_7000,
+            "STATUS with the host commit of a READY result armed");
+  wait_cycles(100);
+  reg_write(REG_CTRL, (1 << CTRL_CAL_RESET) | (1 << CTRL_COMMIT_POLICY));
+  model_calibration_reset();
+  wait_cycles(8);
+  check_calibration(lanes[5], int'(RESULT_CANCELLED), commits);
+  host_command(KIND_DISCARD, 0);
+  wait_cycles(200);
+endtask
+
+// one calibration with a host access to the spare during its accumulation
+task automatic spare_busy_case(input int lane, input int action, input string name);
+  int lfsr_seed;
+  int result;
+  int commits;
+  logic [31:0] status;
+  lfsr_seed = random_seed();
+  start_calibration(lane, 14, lfsr_seed, 0);
+  poll_state(SEQ_ACCUMULATE, status);
+  if (status[3:0] != SEQ_ACCUMULATE) fail($sformatf("%s: accumulation not seen", name));
+  wait_cycles(200 + setup_draw(2000));
+  case (action)
+    0: begin
+      host_command(KIND_CLAIM, 0);
+      host_command(KIND_RELEASE, 0);
+    end
+    1: begin
+      load_spare(1);
+      host_command(KIND_RELEASE, 0);
+    end
+    2: begin
+      commits = model_commits();
+      host_command(KIND_REVERT, 0);
+      await_commit(commits, 20, name);
+    end
+    default: begin
+      host_command(KIND_CLAIM, 0);
+      load_spare(4);
+      commits = model_commits();
+      host_command(KIND_COMMIT, (lane + 1) % LANES);
+      await_commit(commits, 20, name);
+    end
+  endcase
+  reg_read(REG_STATUS, status);
+  if (status[3:0] != SEQ_ACCUMULATE)
+    fail($sformatf("%s: the access fell outside the record", name));
+  claim_blocked = 1'b1;
+  finish_calibration(lane, 14, lfsr_seed, result);
+  claim_blocked = 1'b0;
+  if (result != int'(RESULT_SPARE_BUSY))
+    fail($sformatf("%s: the model gave %0d, the statistics pass must succeed", name, result));
+  for (int other = 0; other < LANES; other++) check_table(model_map(other), 1);
+  note($sformatf("%s: map and live tables checked", name));
+endtask
+
+// host spare access during an accumulation ends the calibration with SPARE_BUSY
+task automatic test_spare_busy();
+  int lane;
+  int commits;
+  inl_plant(2000, 1'b0, 300);
+  plant_uniform(1_000_000, 1_500_000);
+  valid_percent  = 95;
+  watchdog_limit = 8_000_000;
+  wait_init_done();
+  lane = setup_draw(LANES);
+  set_policy(0, 0);
+  reg_write(REG_CTRL, 0);
+
+  spare_busy_case(lane, 0, "claim and release");
+  spare_busy_case((lane + 1) % LANES, 1, "table write and release");
+
+  // a host load committed ahead of the record, so that the spare is PREVIOUS when it opens
+  host_command(KIND_CLAIM, 0);
+  load_spare(8);
+  commits = model_commits();
+  host_command(KIND_COMMIT, (lane + 5) % LANES);
+  await_commit(commits, 20, "host load before the revert case");
+  spare_busy_case((lane + 2) % LANES, 2, "revert");
+  spare_busy_case((lane + 3) % LANES, 3, "claim, load and commit");
+endtask
+
+// commands in the init sweep
+task automatic test_init_commands();
+  longint command_cycle;
+  longint done_cycle;
+  logic [31:0] status;
+  logic [31:0] data;
+  logic [31:0] pending[2];
+  bit error;
+  plant_raw_codes(20_000);
+  valid_percent = 90;
+  wait_cycles(2);
+  reg_read(REG_STATUS, status);
+  if (!status[STATUS_INIT_BUSY]) fail("STATUS.INIT_BUSY low in the init sweep");
+  reg_write(REG_IRQ_STATUS, '1);
+  reg_write(REG_IRQ_ENABLE, 32'h10);
+  reg_check(REG_IRQ_ENABLE, 32'h10, '1, "IRQ_ENABLE written in the sweep");
+
+  // every command but ORDER_APPLY is refused with BUSY
+  command((1 << CMD_COMMIT) | (3 << CMD_LANE_LSB), 2, command_cycle);
+  reg_check(REG_IRQ_STATUS, 32'h10, 32'h10, "IRQ_STATUS.CMD_REFUSED in the sweep");
+  command(1 << CMD_REVERT, 2, command_cycle);
+  command(1 << CMD_CANCEL, 2, command_cycle);
+  command(1 << CMD_CLAIM, 2, command_cycle);
+  command(1 << CMD_RELEASE, 2, command_cycle);
+  command(1 << CMD_DISCARD, 2, command_cycle);
+  command(1 << CMD_CURVE_CLEAR, 2, command_cycle);
+  reg_check(REG_STATUS, {17'd0, 3'(SPARE_FREE), 12'd0}, 32'h1000_7000, "STATUS after the refusals");
+
+  // ORDER_APPLY is carried out
+  reg_write(REG_ORDER_PENDING0, 32'h7654_3200);
+  command(1 << CMD_ORDER_APPLY, 3, command_cycle);
+  pending[0] = 32'h0123_4567;
+  pending[1] = 32'h89AB_CDEF;
+  reg_write(REG_ORDER_PENDING0, pending[0]);
+  reg_write(REG_ORDER_PENDING1, pending[1]);
+  command(1 << CMD_ORDER_APPLY, 0, command_cycle);
+  if (model_order_apply(int'(pending[0]), int'(pending[1]), command_cycle) == 0)
+    fail("model refused the permutation");
+  reg_check(REG_ORDER_ACTIVE0, pending[0], '1, "ORDER_ACTIVE0 after ORDER_APPLY in the sweep");
+  reg_check(REG_ORDER_ACTIVE1, pending[1], '1, "ORDER_ACTIVE1 after ORDER_APPLY in the sweep");
+  reg_read(REG_STATUS, status);
+  if (!status[STATUS_INIT_BUSY] || init_cycle() >= SWEEP_CYCLES)
+    fail("the commands did not all fall in the init sweep");
+
+  // a table window read waits for the end of the sweep
+  reg_write(REG_TABLE_SEL, 9);
+  apb_transfer(1'b0, TABLE_WINDOW + 16'h0010, '0, 4'h0, 1'b0, data, error);
+  done_cycle = init_cycle();
+  if (error || data !== 32'h0090_0080)
+    fail($sformatf("table 9 word 4 = 0x%08h, pslverr %0d", data, error));
+  if (done_cycle < SWEEP_CYCLES || done_cycle > SWEEP_CYCLES + longint'(TABLE_READ_BOUND))
+    fail($sformatf("table read from the sweep completed in init cycle %0d", done_cycle));
+  wait_cycles(500);
+  command(1 << CMD_CLAIM, 0, command_cycle);
+  command(1 << CMD_RELEASE, 0, command_cycle);
+  check_map();
+
+  // a histogram window read waits for the end of the sweep
+  block_reset(2);
+  wait_cycles(30);
+  reg_write(REG_HIST_SEL, 1);
+  apb_transfer(1'b0, HIST_WINDOW + 16'h0800, '0, 4'h0, 1'b0, data, error);
+  done_cycle = init_cycle();
+  if (error || data !== 32'd0) fail($sformatf("histogram bin 512 = %0d, pslverr %0d", data, error));
+  if (done_cycle < SWEEP_CYCLES || done_cycle > SWEEP_CYCLES + longint'(HIST_READ_BOUND))
+    fail($sformatf("histogram read from the sweep completed in init cycle %0d", done_cycle));
+  note($sformatf("histogram read from the sweep completed in init cycle %0d", done_cycle));
+
+  // a table window write to the spare waits for the end of the sweep and lands after it
+  block_reset(3);
+  wait_cycles(100 + setup_draw(1500));
+  reg_write(REG_TABLE_SEL, LANES);
+  command(1 << CMD_CLAIM, 2, command_cycle);
+  apb_transfer(1'b1, TABLE_WINDOW + 16'h0020, 32'hBEEF_1234, 4'hF, 1'b0, data, error);
+  done_cycle = init_cycle();
+  if (error) fail("table write from the sweep gave pslverr");
+  if (done_cycle < SWEEP_CYCLES || done_cycle > SWEEP_CYCLES + longint'(TABLE_READ_BOUND))
+    fail($sformatf("table write from the sweep completed in init cycle %0d", done_cycle));
+  if (model_host_write(LANES, 8, 32'hBEEF_1234) == 0) fail("model refused the spare write");
+  check_map();
+  check_table(LANES, 1);
+  wait_cycles(500);
+endtask
+
+// outputs from the first cycle of rst_n low, with words streaming, irq high and an APB access
+// phase in that cycle
+task automatic test_reset_outputs();
+  int cycles;
+  plant_raw_codes(20_000);
+  valid_percent = 100;
+  check_first_reset_cycle = 1'b1;
+  for (int run = 0; run < 6; run++) begin
+    wait_init_done();
+    wait_cycles(100 + setup_draw(400));
+    reg_write(REG_IRQ_ENABLE, 32'h10);
+    host_command(KIND_RELEASE, 0);
+    wait_cycles(2);
+    if (!irq) fail("irq low after a refused command");
+    if (!m_axis_tvalid) fail("m_axis_tvalid low under full traffic");
+    cycles = 2 + setup_draw(3);
+    note(
+        $sformatf(
+        "rst_n low for %0d cycles from cycle %0d, APB access phase in that cycle", cycles, cycle + 3
+        ));
+
+    // setup phase next cycle, then the access phase and rst_n low together
+    @(posedge clk);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= (run & 1) != 0;
+    paddr <= (run & 1) != 0 ? REG_LIM_MIN_BIN : REG_GENERATION;
+    pwdata <= 32'd77;
+    pstrb <= 4'hF;
+    @(posedge clk);
+    penable <= 1'b1;
+    rst_n   <= 1'b0;
+    @(posedge clk);
+    psel <= 1'b0;
+    penable <= 1'b0;
+    pwrite <= 1'b0;
+    repeat (cycles - 1) @(posedge clk);
+    rst_n <= 1'b1;
+    init_zero = cycle + 1;
+    commit_policy = 0;
+    boundary_timeout = 0;
+    wait_cycles(2);
+    reg_check(REG_LIM_MIN_BIN, 1, '1, "LIM_MIN_BIN after rst_n");
+  end
+  wait_init_done();
+  wait_cycles(500);
+endtask
+
 task automatic run_test();
   case (test_name)
     "identity": test_identity();
@@ -979,6 +1511,11 @@ task automatic run_test();
     "build_boundary": test_build_boundary();
     "random_commits": test_random_commits();
     "apb_errors": test_apb_errors();
+    "boundary_gap": test_boundary_gap();
+    "spare_states": test_spare_states();
+    "spare_busy": test_spare_busy();
+    "init_commands": test_init_commands();
+    "reset_outputs": test_reset_outputs();
     default: fail($sformatf("unknown test %s", test_name));
   endcase
 endtask
