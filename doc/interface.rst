@@ -191,7 +191,8 @@ Commands and their outcome
 
 A write to ``CMD`` or ``CTRL`` acts in the cycle after its APB access phase, the command cycle.
 Commands arrive through ``CMD``. Each is carried out in its command cycle or refused, with the result
-in ``CMD_STATUS``. During the init sweep every command but ORDER_APPLY is refused with code BUSY. A refused command changes nothing. Only one command bit may be set in a write;
+in ``CMD_STATUS``. During the init sweep every command but ORDER_APPLY is refused with code BUSY. A
+write with several command bits is refused with MULTIPLE, in the sweep too. A refused command changes nothing. Only one command bit may be set in a write;
 a write with several command bits set is refused with code MULTIPLE.
 
 ================= ===================================== ============================================
@@ -267,7 +268,9 @@ The scheduler arms a finished build in the cycle after the build ends, and the s
 to ARMED directly, so no host command can meet a finished build in READY. After the
 statistics pass the build claims the spare, which succeeds only in FREE or PREVIOUS and only if the
 host has not claimed, written, committed, reverted or cancelled since the record started. The
-result of each calibration is written to ``STATUS.RESULT``, and the lane to ``STATUS.LANE``.
+result of each calibration is written to ``STATUS.RESULT``. ``STATUS.LANE`` shows the lane of the
+calibration in progress and moves to the next lane as soon as a calibration ends. A calibration
+that waits for a free spare shows ``SEQ_STATE`` CLEAR until its record opens.
 With ``CTRL.CONTINUOUS`` set, rounds repeat until ``CTRL.STOP``. ``CTRL.STOP`` lets the current
 calibration finish and starts no new one.
 
@@ -306,7 +309,8 @@ APB timing
 
 The slave follows APB4. Register accesses complete in the access phase (``pready`` high at once).
 Window accesses hold ``pready`` low for wait states and every wait is bounded as given below.
-``pprot`` is ignored. ``pslverr`` is high only with ``pready`` and is given for:
+``pprot`` is ignored. A transfer whose access phase meets ``rst_n`` low is abandoned, and the master
+starts it again after the reset. ``pslverr`` is high only with ``pready`` and is given for:
 
 * an address outside every register and window,
 * a write to a read-only register or to the histogram window,
