@@ -36,20 +36,41 @@ arithmetic in *Ostrich-CAL numerics* and the structure in *Ostrich-CAL architect
 
 ## Features
 
-To be completed as the units pass their tests at the top level.
+- 16 samples a clock corrected through 17 tables of 4,096 12.4 entries, in 6 cycles for every slot,
+  never stalled, with the sub-ADC order programmable and applied at one word.
+- Hitless commits: the spare table is swapped in at one word for all slots, immediately with a
+  marker or at the next acquisition-boundary pulse (a pulse between valid words included), with a
+  boundary timeout, host cancel, revert and discard. `m_axis_tuser` carries the marker, the map
+  generation and the overrange bits.
+- Relative background calibration: target and reference histograms of raw codes (reference lane
+  from a 16-bit LFSR), a statistics pass with the clipping, amplitude, lane-distribution, missing-code
+  and low-bin checks, two-pointer matching with an exact pipelined divider, carried-over entries
+  shifted at both seams, monotonic clamp and the INL check, built into the spare and committed.
+  Rounds over a lane mask, single or continuous.
+- Histograms of 4,096 32-bit bins in lockstep read-modify-write pipelines with forwarding and
+  saturation, 33-bit accepted, eligible and overrange counts.
+- APB4 registers, table and histogram windows readable while samples stream, factory load into the
+  spare, commands with status codes, level interrupt, and a C register header (`sw/ost_regs.h`).
 
 ## Measured results
 
-Each figure names the make target that measured it. Synthesis figures are for the slow corner (RVT
-SS libraries) at 575 MHz, by the estimate of layout that synthesis makes.
+Each figure names the make target that measured it. Synthesis figures are for the ASAP7 slow corner
+(RVT SS libraries) at 575 MHz, by the estimate of layout that synthesis makes, with 50 ps of setup
+uncertainty held back for the layout.
 
 | Figure | Value | Target |
 |---|---|---|
-| Cells, of which registers | 47,440, of which 9,635 | `make synth` |
-| Area | 129,392 um2, of which 114,031 um2 in 34 `fakeram7_2048x39` and 8,806 um2 in 32 `fakeregfile_128x64` | `make synth` |
-| Setup slack at 1,739 ps | met (0 ps to spare, since synthesis trades spare time for area) | `make synth` |
-| Register bits still unknown after four clocks of reset | 7,109 bits in 122 registers | `make reset-check` |
-| Test runs | 30 (5 unit benches, 25 top-level runs), 24 passing | `make test` |
+| Cells, of which registers | 45,726, of which 9,780 | `make synth` |
+| Area | 129,349 um2, with 34 `fakeram7_2048x39` and 32 `fakeregfile_128x64` | `make synth` |
+| Setup at 1,739 ps | met with 18 ps to spare beyond the 50 ps uncertainty | `make synth` |
+| Register bits unknown after four clocks of reset | 7,231 in 117 datapath registers | `make reset-check` |
+| Correction latency | 6 cycles on every slot, before and after every commit | `make test` (identity and every top-level test) |
+| Reset to first output | word presented in init cycle 2,048 appears in cycle 2,054 | `make test` (identity) |
+| Histogram clear | 2,048 cycles | `make test` (clear_timing) |
+| Solve and build per sub-ADC, full-scale span | about 10,450 cycles with the host slot, at most 11,455 with random stalls (limit 16,384) | `make unit-solve` |
+| One-round spur fall, INL scaled by sin(2 pi i/16), exact histograms | 41.1 dB (a reference after correction gives 14.4 dB) | `make test` (plan_spur) |
+| Common-curve drift over 100 relative rounds, 2^24-word records | 0.21 LSB rms (a reference after correction gives 5.7 LSB rms) | `make test` (plan_drift) |
+| Mutants | see `dv/mutants/mutants.tsv` and the last `make mutants` run | `make mutants` |
 
 ## Building and testing
 
@@ -75,7 +96,11 @@ Tool versions, and which tool runs each step, are given in `tools/README.rst`.
 
 ## Known issues
 
-- The two common-curve memories of ost_build are removed by synthesis, because the curve pass that
-  writes them is not built yet. The area above lacks them.
-- The failing test runs are listed, each with its reason, in `dv/tests/known_failures.txt`.
-- The mutant table has not been drawn yet, so `make mutants` fails.
+| Item | Reason |
+|---|---|
+| Absolute mode is not built | The sine code-density solve, the cal_req/cal_ack handshake with its guard window and timeouts, and the curve pass are missing. `CTRL.MODE` = 1 is refused and `cal_req` stays low. |
+| The common curve is never written | Only the curve pass of absolute mode writes it, so relative mode always uses the identity curve and synthesis removes the two curve memories. |
+| The 20 dB spur figure of the requirements is not measured on the RTL | It needs records of about 2^28 words a sub-ADC (16 lanes, over 4 x 10^9 cycles), beyond the simulator. The arithmetic is measured on whole histograms (plan_spur) and the RTL is held to it bit for bit on short records. |
+| The 200-commit acceptance run is not yet at its size | random_commits makes about 40 commits a seed over three seeds. |
+| Formal proofs, line and branch coverage, layout and equivalence | Not yet part of the flow. Timing is the synthesis estimate only. |
+| One mutant waived | Row 18 changes a reset value that is never observed (argued by reading, not proved). |
