@@ -121,7 +121,7 @@ module ost_tables_checker #(
       rst_n && !commit_done |=> map_view == map_view_q);
   a_generation_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_done |=> generation == generation_step_q);
+      rst_n && commit_done |=> generation == generation_step_q);
 
   // commit
   a_select_while_armed :
@@ -129,20 +129,20 @@ module ost_tables_checker #(
   a_armed_state :
   assert property (@(posedge clk) disable iff (!rst_n) armed == (spare_state == SPARE_ARMED));
   a_arm_start_once :
-  assert property (@(posedge clk) disable iff (!rst_n) arm_start |-> !armed ##1 armed);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && arm_start |-> !armed ##1 armed);
   a_commit_to_previous :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_done |=> spare_state == SPARE_PREVIOUS && fence);
+      rst_n && commit_done |=> spare_state == SPARE_PREVIOUS && fence);
   a_op_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
       (op != TABLE_OP_NONE) == (op_accept || op_refuse) && !(op_accept && op_refuse));
   a_op_not_in_cal_reset :
   assert property (@(posedge clk) disable iff (!rst_n) cal_reset |-> !op_accept);
   a_op_not_in_sweep :
-  assert property (@(posedge clk) disable iff (!rst_n) init_busy |-> !op_accept);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && init_busy |-> !op_accept);
   a_arm_build :
   assert property (@(posedge clk) disable iff (!rst_n)
-      op == TABLE_OP_ARM_BUILD && op_accept |->
+      rst_n && op == TABLE_OP_ARM_BUILD && op_accept |->
       spare_source == SOURCE_BUILD && (spare_state == SPARE_BUILD || spare_state == SPARE_READY)
       ##1 spare_state == SPARE_ARMED);
 
@@ -155,11 +155,11 @@ module ost_tables_checker #(
       spare_state == SPARE_FREE && !armed);
   a_cal_reset_revert :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cal_reset && !commit_done && spare_state == SPARE_ARMED && spare_source == SOURCE_REVERT
-      |=> spare_state == SPARE_PREVIOUS && !armed);
+      rst_n && cal_reset && !commit_done && spare_state == SPARE_ARMED &&
+      spare_source == SOURCE_REVERT |=> spare_state == SPARE_PREVIOUS && !armed);
   a_cal_reset_host_load :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cal_reset && !commit_done && spare_source == SOURCE_HOST |=>
+      rst_n && cal_reset && !commit_done && spare_source == SOURCE_HOST |=>
       spare_state == SPARE_HOST && !armed);
 
   // memories
@@ -169,7 +169,7 @@ module ost_tables_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !init_busy |-> (bank_write & ~((TABLES)'(1) << spare_table)) == '0);
   a_write_after_fence :
-  assert property (@(posedge clk) disable iff (!rst_n) write_go |-> !fence && !init_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && write_go |-> !fence && !init_busy);
   a_one_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(host_write_go && build_write_go) && (!host_write_go || host_owner) &&
@@ -181,7 +181,7 @@ module ost_tables_checker #(
   // host window
   a_host_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      host_request && !host_done |=> host_request && host_command == host_command_q);
+      rst_n && host_request && !host_done |=> host_request && host_command == host_command_q);
   a_host_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) host_done |=> !host_done);
   a_host_done_requested :
@@ -198,16 +198,16 @@ module ost_tables_checker #(
   // build port
   a_build_read_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      build_read_valid && !build_read_ready |=> build_read_valid);
+      rst_n && build_read_valid && !build_read_ready |=> build_read_valid);
   a_build_read_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
       build_read_valid && !init_busy |-> ##[0:BUILD_READ_WAIT] build_read_ready);
   a_build_read_data :
   assert property (@(posedge clk) disable iff (!rst_n)
-      build_read_valid && build_read_ready |-> ##2 build_read_data_valid);
+      rst_n && build_read_valid && build_read_ready |-> ##2 build_read_data_valid);
   a_build_write_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      build_write_valid && !build_write_ready |=> build_write_valid);
+      rst_n && build_write_valid && !build_write_ready |=> build_write_valid);
   a_build_write_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
       build_write_valid && !init_busy |-> ##[0:WRITE_WAIT] build_write_ready);
