@@ -181,8 +181,9 @@ candidates):
   is set when a word is selected for this reason alone. T = 0 disables the timeout. T is sampled in
   the arming cycle, so a later write of ``BOUNDARY_TIMEOUT`` applies to the next commit.
 
-The selected word is corrected with the new map and carries the marker and the new generation on the
-output. Every earlier word uses the old map and every later word the new one. Its word index is
+A candidate presented in cycle c is selected in cycle c+1, the selection cycle, in which the map
+changes. Every register shows the commit to a read whose setup phase is c+2 or later. The selected
+word is corrected with the new map and carries the marker and the new generation on the output. Every earlier word uses the old map and every later word the new one. Its word index is
 stored in ``COMMIT_INDEX``. A selected commit always completes, whatever happens after the selection
 cycle except ``rst_n``.
 
@@ -219,8 +220,10 @@ Where requests meet
   command is refused with code BUSY.
 * A host table write and a commit selection in the same cycle cannot meet, because a write needs the
   spare in FREE, PREVIOUS or HOST and a selection needs ARMED.
-* A cancel in the same cycle as the selection of the word: the selection wins and the cancel is
-  refused with code NOT_ALLOWED.
+* A cancel in the same cycle as the selection (the cycle after the selected word was presented):
+  the selection wins and the cancel is refused with code NOT_ALLOWED. A cancel whose command cycle
+  is the cycle in which the word is presented disarms the commit first, so that word is not
+  selected.
 * A calibration reset in the same cycle as the selection: the selection wins and the commit completes.
 * The retired table may still be read by words in flight. Writes to it are held for 4 cycles after the
   selection cycle (the write fence).
