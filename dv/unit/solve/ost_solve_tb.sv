@@ -43,6 +43,7 @@ module ost_solve_tb;
     int curve_valid
   );
   import "DPI-C" function int model_word(int m);
+  import "DPI-C" function int model_merged(int k);
   import "DPI-C" function int model_match_bin(int k);
   import "DPI-C" function int model_match_fraction(int k);
   import "DPI-C" function void plant_histograms(
@@ -468,6 +469,52 @@ module ost_solve_tb;
           ) - model_get_old(high));
   endtask
 
+  // dips planted in the current table, outside the span
+  int dip_code  [$];
+  int dip_depth [$];
+  int dip_length[$];
+
+  task automatic plant_dip(input int code, input int depth, input int length);
+    int previous;
+    previous = model_get_old(code - 1);
+    for (int i = 0; i < length; i++) begin
+      model_set_old(code + i, previous - depth + i);
+    end
+    dip_code.push_back(code);
+    dip_depth.push_back(depth);
+    dip_length.push_back(length);
+  endtask
+
+  // a dip within the clamp holds the entry before it, a deeper one is written as it stands
+  task automatic check_dips(input string name, input int clamp);
+    int entry[CODES];
+    int code;
+    int depth;
+    int held;
+    int expected;
+    for (int m = 0; m < WORDS; m++) begin
+      entry[2*m]   = int'(written_words[m][15:0]);
+      entry[2*m+1] = int'(written_words[m][31:16]);
+    end
+    foreach (dip_code[d]) begin
+      for (int i = 0; i < dip_length[d]; i++) begin
+        code  = dip_code[d] + i;
+        depth = dip_depth[d] - i;
+        held  = entry[dip_code[d]-1];
+        if (model_merged(dip_code[d] - 1) - model_merged(code) != depth) begin
+          $error("%s: dip at %0d is %0d deep after the shift, meant %0d", name, code, model_merged(
+                 dip_code[d] - 1) - model_merged(code), depth);
+          errors++;
+        end
+        expected = depth <= clamp ? held : held - depth;
+        check($sformatf("%s dip at %0d", name, code), longint'(entry[code]), longint'(expected));
+      end
+    end
+    dip_code.delete();
+    dip_depth.delete();
+    dip_length.delete();
+  endtask
+
   task automatic flat_histograms(input longint per_bin, input int first, input int last,
                                  input int which);
     for (int k = 0; k < CODES; k++) begin
@@ -480,6 +527,7 @@ module ost_solve_tb;
     int seed;
     int tail_low;
     int tail_high;
+    int dip_clamp;
     errors = 0;
     checks = 0;
     hist_stall_percent = 0;
@@ -586,6 +634,44 @@ module ost_solve_tb;
     plant_old_table(0, 501, 0, 0);
     set_limits(16'h0010, 256, 16'hFFFF, 1, 16'h0004, 16'h0040);
     run_case("inl limit", model_accepted(), 0, 0, int'(RESULT_INL_LIMIT), 0);
+
+    // small dips carried over outside the span, on both halves of the code range and at the last
+    // code. Dips at entries from 32768 up are clamped only when the raised bound keeps its full
+    // width.
+    dip_clamp = 37;
+    for (int i = 0; i < 3; i++) begin
+      model_clear();
+      if (i == 1) begin
+        plant_histograms(1, 510, 20, 300.0, 3700.0);
+      end else begin
+        flat_histograms(64'd256, 512, 1535, 0);
+        flat_histograms(64'd256, 512, 1535, 1);
+      end
+      plant_old_table(1, 510 + i, 0, 0);
+      set_limits(32'hFFFF, 256, 32'hFFFF, 1, 32'hFFFF, dip_clamp);
+      if (i == 0) begin
+        plant_dip(100, 1, 1);
+        plant_dip(300, dip_clamp, 1);
+        plant_dip(1700, 1, 1);
+        plant_dip(1900, dip_clamp, 1);
+        plant_dip(2000, 20, 2);
+        plant_dip(2100, 1, 1);
+        plant_dip(2600, dip_clamp, 1);
+        plant_dip(3000, dip_clamp - 1, 3);
+        plant_dip(4095, dip_clamp, 1);
+      end else if (i == 1) begin
+        plant_dip(200, dip_clamp, 1);
+        plant_dip(3800, dip_clamp - 1, 1);
+        plant_dip(3900, dip_clamp, 2);
+        plant_dip(4095, 1, 1);
+      end else begin
+        plant_dip(1900, dip_clamp, 1);
+        plant_dip(3000, dip_clamp + 1, 1);
+      end
+      run_case($sformatf("carried dips %0d", i), model_accepted(), 0, 0,
+               i == 2 ? int'(RESULT_NON_MONOTONIC) : int'(RESULT_OK), 0);
+      check_dips($sformatf("carried dips %0d", i), dip_clamp);
+    end
 
     // widest divider operands: L = 32, h_r(j) = 2^32 - 1
     model_clear();

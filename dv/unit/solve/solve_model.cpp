@@ -28,6 +28,7 @@ struct State {
   std::vector<uint32_t> old_entry = std::vector<uint32_t>(kCodes, 0);
   std::vector<int32_t> curve = std::vector<int32_t>(kCodes, 0);
   std::vector<uint32_t> word = std::vector<uint32_t>(kWords, 0);
+  std::vector<int64_t> merged = std::vector<int64_t>(kCodes, 0);
   std::vector<uint32_t> match_bin = std::vector<uint32_t>(kCodes, 0);
   std::vector<uint32_t> match_fraction = std::vector<uint32_t>(kCodes, 0);
   uint64_t overrange = 0;
@@ -185,6 +186,7 @@ int model_build(int lim_inl, int lim_clamp, int curve_valid) {
       a[k] = clamp64(o + n[k_hi] - static_cast<int64_t>(g.old_entry[k_hi]), 0, 65535);
     }
   }
+  g.merged = a;
   bool non_monotonic = false, inl = false;
   std::vector<int64_t> b(kCodes);
   for (int k = 0; k < kCodes; k++) {
@@ -206,6 +208,7 @@ int model_build(int lim_inl, int lim_clamp, int curve_valid) {
 }
 
 int model_word(int m) { return static_cast<int>(g.word[m]); }
+int model_merged(int k) { return static_cast<int>(g.merged[k]); }
 int model_match_bin(int k) { return static_cast<int>(g.match_bin[k]); }
 int model_match_fraction(int k) { return static_cast<int>(g.match_fraction[k]); }
 
