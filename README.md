@@ -70,7 +70,7 @@ uncertainty held back for the layout.
 | Solve and build per sub-ADC, full-scale span | about 10,450 cycles with the host slot, at most 11,455 with random stalls (limit 16,384) | `make unit-solve` |
 | One-round spur fall, INL scaled by sin(2 pi i/16), exact histograms | 41.1 dB (a reference after correction gives 14.4 dB) | `make test` (plan_spur) |
 | Common-curve drift over 100 relative rounds, 2^24-word records | 0.21 LSB rms (a reference after correction gives 5.7 LSB rms) | `make test` (plan_drift) |
-| Mutants | see `dv/mutants/mutants.tsv` and the last `make mutants` run | `make mutants` |
+| Mutants (deliberate one-line test bugs) | 29 of 30 caught, 1 waived with its reason | `make mutants` |
 
 ## Building and testing
 
