@@ -76,9 +76,10 @@ were reviewed again in the same way.
 == ================================================================ ======== ================================================ ==========================================
 #  Failing case                                                     Severity Fix                                              Covered by
 == ================================================================ ======== ================================================ ==========================================
-1  With 2^20-word records the target and reference histograms       High     The record length that the spur target needs     ``plan_spur`` (exact histograms, 41 dB).
-   carry about 2.8 LSB rms of sampling noise at mid-scale, as                (about 2^28 words a sub-ADC) is stated and is    The full-length run is not yet done (see
-   large as the INL, and one round gains about 2 dB.                         the reset value of RECORD_LOG2.                  *Known issues*)
+1  With 2^20-word records the target and reference histograms       High     The record length that the spur target needs     ``plan_record``: 21.6 to 25.5 dB at 2^30
+   carry about 2.8 LSB rms of sampling noise at mid-scale, as                (2^30 words a sub-ADC) is stated and is the      words on three random plants (15.7 to
+   large as the INL, and one round gains about 2 dB.                         reset value of RECORD_LOG2.                      21.2 dB at 2^28). The RTL round at that
+                                                                                                                              length is not run (see *Known issues*)
 2  The span ran from the extreme occupied codes, so the sparse      Medium   The span leaves out a tail count LIM_TAIL of     Solve unit bench, Gaussian input with
    tails of a Gaussian-like input put hundreds of empty bins into            the record at each end.                          sparse tails and a missing code inside
    it and every lane was refused as MISSING_CODE.

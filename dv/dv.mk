@@ -10,9 +10,10 @@ PYTHON ?= python3
 # Entries of the list that run a script instead of the testbench: the relative rounds on expected
 # histograms, one-round spur reduction and the common curve over many rounds. Each exits non-zero
 # on failure.
-DV_SCRIPT_RUNS := plan_spur plan_drift
+DV_SCRIPT_RUNS := plan_spur plan_drift plan_record
 DV_SCRIPT_plan_spur := dv/scripts/relative_rounds.py spur
 DV_SCRIPT_plan_drift := dv/scripts/relative_rounds.py drift
+DV_SCRIPT_plan_record := dv/scripts/relative_rounds.py record
 
 $(addprefix test-,$(DV_SCRIPT_RUNS)): test-%: FORCE
 	mkdir -p $(DV_BUILD)/$*

@@ -106,6 +106,40 @@ def worst_spur(levels, tables, samples=65536, tone_bin=6007):
     return worst
 
 
+def coherent_spur(levels, tables, noise, samples=65536, tone_bin=6007):
+    """Worst interleaving spur of a coherently sampled tone with input noise, single FFT bins, dBc."""
+    rng = np.random.default_rng(99)
+    t = np.arange(samples)
+    tone = 2047.5 + 1950.0 * np.sin(2 * np.pi * tone_bin * t / samples) + rng.normal(0, noise, samples)
+    lane = t % LANES
+    codes = np.empty(samples, dtype=np.int64)
+    for index in range(LANES):
+        select = lane == index
+        codes[select] = np.searchsorted(levels[index], tone[select], side="right")
+    values = tables[lane, codes] / 16.0
+    spectrum = np.abs(np.fft.rfft(values - values.mean())) ** 2
+    worst = -np.inf
+    for harmonic in range(1, LANES):
+        for sign in (-1, 1):
+            spur = (harmonic * samples // LANES + sign * tone_bin) % samples
+            spur = min(spur, samples - spur)
+            if spur in (0, tone_bin):
+                continue
+            worst = max(worst, 10 * np.log10(spectrum[spur] / spectrum[tone_bin]))
+    return worst
+
+
+def random_plant(rng):
+    k = np.arange(1, CODES)
+    x = (k - 2048) / 2048.0
+    levels = np.zeros((LANES, CODES - 1))
+    for lane in range(LANES):
+        bow = rng.uniform(-3.0, 3.0) * (1 - x * x)
+        step = rng.uniform(-1.5, 1.5) * (k >= rng.integers(500, 3600))
+        levels[lane] = k - 0.5 + np.clip(bow + step, -3.0, 3.0)
+    return levels
+
+
 def identity_tables():
     return np.tile(16 * np.arange(CODES, dtype=np.int64), (LANES, 1))
 
@@ -146,12 +180,31 @@ def case_drift(rounds):
     return late < 0.5 and late < 1.5 * early
 
 
+def case_record(log2):
+    passed = True
+    for seed in (1, 2, 3):
+        rng = np.random.default_rng(seed)
+        levels = random_plant(rng)
+        before = coherent_spur(levels, identity_tables(), 0.5)
+        tables = one_round(levels, identity_tables(), True, 2**log2, rng)
+        reduction = before - coherent_spur(levels, tables, 0.5)
+        print(f"record: plant {seed}, 2^{log2} words: {before:.1f} dBc before, reduction {reduction:.1f} dB")
+        passed = passed and reduction >= 20.0
+    return passed
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("case", choices=["spur", "drift"])
+    parser.add_argument("case", choices=["spur", "drift", "record"])
     parser.add_argument("--rounds", type=int, default=100)
+    parser.add_argument("--log2", type=int, default=30)
     args = parser.parse_args()
-    passed = case_spur() if args.case == "spur" else case_drift(args.rounds)
+    if args.case == "spur":
+        passed = case_spur()
+    elif args.case == "drift":
+        passed = case_drift(args.rounds)
+    else:
+        passed = case_record(args.log2)
     print("PASS" if passed else "FAIL")
     return 0 if passed else 1
 
