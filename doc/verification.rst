@@ -70,6 +70,11 @@ init_commands          Commands in the init sweep are refused with BUSY
 hist_reads             Histogram window reads during accumulation, each costing one word
 random_commits         Host commits of partly loaded tables under full traffic with resets and
                        register traffic (about 40 commits a seed)
+commits_200            At least 200 commits a seed (host loads, reverts, cancels with re-commit or
+                       DISCARD, relative calibrations of 2^10 to 2^12 words) at every commit
+                       policy under full traffic, with register traffic, window reads, rst_n pulses
+                       and calibration resets. Latency 6 on every word. cal_ack delays are not
+                       exercised while absolute mode is not built.
 apb_errors             PSLVERR cases, byte strobes, reset values, the interrupt pin
 overrange_cal          Overrange handling mode 1 in a clipping record
 spare_access           Host access to the spare while the build owns it
@@ -79,9 +84,11 @@ plan_spur              One round on exact histograms with INL scaled by sin(2 pi
 plan_drift             100 rounds of sampled 2^24-word records: the common curve keeps the noise of
                        one round (0.21 LSB rms) with the raw reference and wanders 5.7 LSB rms with a
                        corrected one
+plan_record            One round of sampled 2^30-word records on three random plants with 0.5 LSB
+                       noise: the spurs of a coherent tone fall by at least 20 dB
 ====================== ===========================================================================
 
-``plan_spur`` and ``plan_drift`` compute the relative-mode arithmetic of the numerics in NumPy on
+``plan_spur``, ``plan_drift`` and ``plan_record`` compute the relative-mode arithmetic of the numerics in NumPy on
 whole histograms, so they test the method at record lengths that the simulator cannot reach. The
 RTL is held to the same arithmetic bit for bit by the other tests.
 

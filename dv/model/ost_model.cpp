@@ -481,9 +481,8 @@ int Model::calibrate(uint64_t record_index, int record_log2, int target, uint16_
   if (result != kResultOk) return result;
   if (!claim_ok) return kResultSpareBusy;
 
-  // a refused build leaves its claimed spare FREE
   result = build(target);
-  if (result != kResultOk) spare_state_ = kSpareFree;
+  if (result != kResultOk) refuse_build();
   return result;
 }
 
@@ -492,8 +491,16 @@ int Model::solve_loaded(int target) {
   int result = statistics();
   if (result != kResultOk) return result;
   result = build(target);
-  if (result != kResultOk) spare_state_ = kSpareFree;
+  if (result != kResultOk) refuse_build();
   return result;
+}
+
+// The build writes every word into the spare before it decides, so a refused build leaves its
+// entries in the spare, which becomes FREE.
+void Model::refuse_build() {
+  for (int code = 0; code < kEntries; ++code)
+    tables_[spare_][code] = static_cast<uint16_t>(built_[code]);
+  spare_state_ = kSpareFree;
 }
 
 // An armed commit whose word is not selected is disarmed, and the spare is classified by its

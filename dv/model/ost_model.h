@@ -216,6 +216,7 @@ class Model {
   };
 
   void install(int lane);
+  void refuse_build();
   void complete_selected(int64_t cycle);
   void run_command(bool after_selection);
   void select_word(int64_t cycle, uint64_t index, bool boundary);

@@ -20,7 +20,7 @@ task automatic test_identity();
   reg_check(REG_ORDER_ACTIVE1, 32'hFEDC_BA98, '1, "ORDER_ACTIVE1");
   reg_check(REG_ORDER_PENDING0, 32'h7654_3210, '1, "ORDER_PENDING0");
   reg_check(REG_LANE_MASK, 32'hFFFF, '1, "LANE_MASK");
-  reg_check(REG_RECORD_LOG2, 28, '1, "RECORD_LOG2");
+  reg_check(REG_RECORD_LOG2, 30, '1, "RECORD_LOG2");
   reg_check(REG_LIM_TAIL, 32'h40, '1, "LIM_TAIL");
   reg_check(REG_LFSR_SEED, 32'hACE1, '1, "LFSR_SEED");
   reg_check(REG_ACK_TIMEOUT, 32'h0100_0000, '1, "ACK_TIMEOUT");
@@ -714,7 +714,7 @@ task automatic test_apb_errors();
 
   reg_write_strobe(REG_RECORD_LOG2, 9, 4'hF, 1'b1);
   reg_write_strobe(REG_RECORD_LOG2, 33, 4'hF, 1'b1);
-  reg_check(REG_RECORD_LOG2, 28, '1, "RECORD_LOG2 after refused writes");
+  reg_check(REG_RECORD_LOG2, 30, '1, "RECORD_LOG2 after refused writes");
   reg_write(REG_RECORD_LOG2, 32);
   reg_check(REG_RECORD_LOG2, 32, '1, "RECORD_LOG2");
   reg_write(REG_RECORD_LOG2, 10);
@@ -1491,6 +1491,751 @@ task automatic test_reset_outputs();
   wait_cycles(500);
 endtask
 
+// origins and selection modes of the commits in commits_200
+localparam int COMMIT_TARGET = 200;
+localparam int OPERATION_LIMIT = 4000;
+localparam int AWAIT_POLLS = 600;
+localparam int ORIGINS = 8;
+localparam int ORIGIN_HOST_FULL = 0;
+localparam int ORIGIN_HOST_PARTIAL = 1;
+localparam int ORIGIN_REVERT = 2;
+localparam int ORIGIN_REVERT_OF_REVERT = 3;
+localparam int ORIGIN_RECOMMIT_HOST = 4;
+localparam int ORIGIN_RECOMMIT_REVERT = 5;
+localparam int ORIGIN_RECOMMIT_BUILD = 6;
+localparam int ORIGIN_CALIBRATION = 7;
+localparam int MODES = 4;
+localparam int MODE_IMMEDIATE = 0;
+localparam int MODE_WORD_PULSE = 1;
+localparam int MODE_GAP_PULSE = 2;
+localparam int MODE_TIMEOUT = 3;
+localparam int EVENTS = 12;
+localparam int EVENT_FULL_LOAD = 0;
+localparam int EVENT_PARTIAL_LOAD = 1;
+localparam int EVENT_CANCEL = 2;
+localparam int EVENT_CANCEL_LOST = 3;
+localparam int EVENT_DISCARD = 4;
+localparam int EVENT_RELEASE = 5;
+localparam int EVENT_REFUSED_CALIBRATION = 6;
+localparam int EVENT_BLOCK_RESET = 7;
+localparam int EVENT_CALIBRATION_RESET = 8;
+localparam int EVENT_REGISTER_ACCESS = 9;
+localparam int EVENT_TABLE_READ = 10;
+localparam int EVENT_HIST_READ = 11;
+
+int commit_counts[ORIGINS][MODES];
+int event_counts[EVENTS];
+longint epoch_commits;
+bit last_commit_revert;
+bit hist_known;
+int record_low;
+int record_high;
+
+function automatic string origin_name(input int origin);
+  case (origin)
+    ORIGIN_HOST_FULL: return "host load, full";
+    ORIGIN_HOST_PARTIAL: return "host load, partial";
+    ORIGIN_REVERT: return "revert";
+    ORIGIN_REVERT_OF_REVERT: return "revert of a revert";
+    ORIGIN_RECOMMIT_HOST: return "host load, re-commit after cancel";
+    ORIGIN_RECOMMIT_REVERT: return "revert, re-commit after cancel";
+    ORIGIN_RECOMMIT_BUILD: return "cancelled build, host commit";
+    default: return "relative calibration";
+  endcase
+endfunction
+
+function automatic string mode_name(input int mode);
+  case (mode)
+    MODE_IMMEDIATE: return "immediate";
+    MODE_WORD_PULSE: return "boundary, pulses on words";
+    MODE_GAP_PULSE: return "boundary, pulses between words";
+    default: return "boundary timeout";
+  endcase
+endfunction
+
+function automatic longint total_commits();
+  return epoch_commits + longint'(model_commits());
+endfunction
+
+// limits that let records of 2^10 to 2^12 words on a narrow input pass the statistics pass
+task automatic acceptance_limits();
+  set_limit(REG_LIM_MIN_SPAN, 48);
+  set_limit(REG_LIM_DIST, 'h2000);
+  set_limit(REG_LIM_TAIL, 'h0800);
+endtask
+
+task automatic quiet_traffic();
+  boundary_permille = 0;
+  boundary_in_gaps = 1'b0;
+  valid_percent = 100;
+endtask
+
+task automatic apply_commit_mode(input int mode);
+  quiet_traffic();
+  case (mode)
+    MODE_IMMEDIATE: set_policy(0, setup_draw(2) != 0 ? 0 : 8 + setup_draw(200));
+    MODE_WORD_PULSE: begin
+      set_policy(1, 0);
+      boundary_permille = 4 + setup_draw(16);
+    end
+    MODE_GAP_PULSE: begin
+      set_policy(1, 0);
+      valid_percent = 85 + setup_draw(11);
+      boundary_in_gaps = 1'b1;
+      boundary_permille = 30 + setup_draw(40);
+    end
+    default: begin
+      set_policy(1, 8 + setup_draw(300));
+      boundary_permille = setup_draw(3) == 0 ? 2 : 0;
+    end
+  endcase
+endtask
+
+function automatic void count_commit(input int origin, input int mode);
+  commit_counts[origin][mode]++;
+  last_commit_revert = origin inside {ORIGIN_REVERT, ORIGIN_REVERT_OF_REVERT, ORIGIN_RECOMMIT_REVERT};
+endfunction
+
+function automatic int revert_origin();
+  return last_commit_revert ? ORIGIN_REVERT_OF_REVERT : ORIGIN_REVERT;
+endfunction
+
+// arms a host commit or revert at the given mode and waits for it on the output
+task automatic commit_and_count(input int kind, input int lane, input int origin, input int mode);
+  int commits;
+  apply_commit_mode(mode);
+  reg_write(REG_IRQ_STATUS, '1);
+  commits = model_commits();
+  host_command(kind, lane);
+  if (model_command_result() != 0) begin
+    note($sformatf("%s refused with code %0d", origin_name(origin), model_command_result()));
+    quiet_traffic();
+    return;
+  end
+  await_commit(commits, AWAIT_POLLS, $sformatf("%s, %s", origin_name(origin), mode_name(mode)));
+  if (model_commits() == commits + 1) count_commit(origin, mode);
+  quiet_traffic();
+endtask
+
+// Words into the spare, near identity or random. The model decides whether each write is allowed.
+task automatic host_load(input bit full, input bit random_data);
+  int spare;
+  int word;
+  int words;
+  int low;
+  logic [31:0] data;
+  bit allowed;
+  spare = model_spare();
+  if (setup_draw(2) != 0) host_command(KIND_CLAIM, 0);
+  reg_write(REG_TABLE_SEL, spare);
+  words = full ? int'(TABLE_WORDS) : 1 + setup_draw(64);
+  for (int i = 0; i < words; i++) begin
+    word = full ? i : setup_draw(TABLE_WORDS);
+    if (random_data) begin
+      data = {16'(setup_draw(65536)), 16'(setup_draw(65536))};
+    end else begin
+      low = 32 * word + setup_draw(7) - 3;
+      if (low < 0) low = 0;
+      data = {16'(32 * word + 13 + setup_draw(7)), 16'(low)};
+    end
+    allowed = model_host_write(spare, word, int'(data)) != 0;
+    reg_write_strobe(TABLE_WINDOW + 16'(4 * word), data, 4'hF, !allowed);
+  end
+  event_counts[full?EVENT_FULL_LOAD : EVENT_PARTIAL_LOAD]++;
+endtask
+
+// a record can open only with the spare in FREE or PREVIOUS
+task automatic free_spare_for_record();
+  case (model_spare_state())
+    int'(SPARE_HOST): begin
+      host_command(KIND_RELEASE, 0);
+      event_counts[EVENT_RELEASE]++;
+    end
+    int'(SPARE_READY): begin
+      host_command(KIND_DISCARD, 0);
+      event_counts[EVENT_DISCARD]++;
+    end
+    int'(SPARE_FREE), int'(SPARE_PREVIOUS): ;
+    default: fail($sformatf("spare in state %0d between operations", model_spare_state()));
+  endcase
+endtask
+
+// table reads of any table, and histogram reads once the model holds the record
+task automatic window_reads(input bit skip_spare);
+  int table_index;
+  int word;
+  int bin;
+  int reads;
+  logic [31:0] data;
+  bit error;
+  reads = 2 + setup_draw(10);
+  for (int i = 0; i < reads; i++) begin
+    table_index = setup_draw(LANES + 1);
+    if (skip_spare && table_index == model_spare()) continue;
+    word = setup_draw(TABLE_WORDS);
+    reg_write(REG_TABLE_SEL, table_index);
+    apb_transfer(1'b0, TABLE_WINDOW + 16'(4 * word), '0, 4'h0, 1'b0, data, error);
+    if (error || last_waits > TABLE_READ_BOUND)
+      fail($sformatf("table read: %0d wait states, pslverr %0d", last_waits, error));
+    if (data !== 32'(model_table_word(table_index, word)))
+      fail($sformatf(
+           "table %0d word %0d read 0x%08h while streaming, expected 0x%08h",
+           table_index,
+           word,
+           data,
+           model_table_word(
+               table_index, word
+           )
+           ));
+    event_counts[EVENT_TABLE_READ]++;
+  end
+  if (!hist_known) return;
+  reads = 2 + setup_draw(10);
+  for (int i = 0; i < reads; i++) begin
+    bin = setup_draw(4) == 0 ? setup_draw(4096) :
+        record_low - 4 + setup_draw(record_high - record_low + 9);
+    check_hist_bins(setup_draw(2), bin, bin);
+    event_counts[EVENT_HIST_READ]++;
+  end
+endtask
+
+task automatic op_host_commit();
+  bit full;
+  if (!(model_spare_state() inside {int'(SPARE_FREE), int'(SPARE_PREVIOUS), int'(SPARE_HOST)}))
+    free_spare_for_record();
+  full = setup_draw(100) < 30;
+  host_load(full, setup_draw(4) == 0);
+  commit_and_count(KIND_COMMIT, setup_draw(LANES), full ? ORIGIN_HOST_FULL : ORIGIN_HOST_PARTIAL,
+                   setup_draw(MODES));
+endtask
+
+task automatic op_revert();
+  if (model_spare_state() != int'(SPARE_PREVIOUS)) begin
+    op_host_commit();
+    return;
+  end
+  commit_and_count(KIND_REVERT, 0, revert_origin(), setup_draw(MODES));
+endtask
+
+// A host commit or revert armed at a boundary that never comes, then cancelled. One cancel in four
+// meets a burst of pulses, and the model decides whether the selection or the cancel wins.
+task automatic op_cancel();
+  int kind;
+  int origin;
+  int commits;
+  logic [31:0] status;
+  if (model_spare_state() == int'(SPARE_PREVIOUS) && setup_draw(2) != 0) begin
+    kind   = KIND_REVERT;
+    origin = revert_origin();
+  end else begin
+    kind   = KIND_COMMIT;
+    origin = ORIGIN_HOST_PARTIAL;
+    if (model_spare_state() != int'(SPARE_HOST)) begin
+      free_spare_for_record();
+      host_load(1'b0, 1'b0);
+    end
+  end
+  quiet_traffic();
+  set_policy(1, 0);
+  reg_write(REG_IRQ_STATUS, '1);
+  commits = model_commits();
+  host_command(kind, setup_draw(LANES));
+  if (model_armed() == 0) begin
+    note("cancel case: nothing armed");
+    return;
+  end
+  wait_cycles(setup_draw(300));
+  reg_read(REG_STATUS, status);
+  if (!status[STATUS_ARMED]) fail("STATUS.ARMED low with a commit waiting for a pulse");
+  if (setup_draw(4) == 0) boundary_permille = 200;
+  host_command(KIND_CANCEL, 0);
+  boundary_permille = 0;
+  if (model_command_result() != 0) begin
+    event_counts[EVENT_CANCEL_LOST]++;
+    await_commit(commits, AWAIT_POLLS, "commit selected ahead of its cancel");
+    if (model_commits() == commits + 1) count_commit(origin, MODE_WORD_PULSE);
+    return;
+  end
+  event_counts[EVENT_CANCEL]++;
+  check_map();
+  if (kind == KIND_COMMIT && setup_draw(5) == 0) begin
+    host_command(KIND_DISCARD, 0);
+    host_command(KIND_RELEASE, 0);
+    event_counts[EVENT_RELEASE]++;
+    return;
+  end
+  if (kind == KIND_COMMIT && setup_draw(2) != 0) host_load(1'b0, 1'b0);
+  commit_and_count(kind, setup_draw(LANES),
+                   kind == KIND_REVERT ? ORIGIN_RECOMMIT_REVERT : ORIGIN_RECOMMIT_HOST, setup_draw(
+                   MODES));
+endtask
+
+// the interrupt bits that a single-lane round leaves behind
+task automatic check_calibration_events(input int result, input int mode, input bit pulses);
+  logic [31:0] status;
+  logic [31:0] expected;
+  logic [31:0] mask;
+  reg_read(REG_IRQ_STATUS, status);
+  mask = 32'h27;
+  expected = 32'h20;
+  if (result == int'(RESULT_OK)) expected |= 32'h05;
+  else expected |= 32'h02;
+  if (result == int'(RESULT_OK) && mode == MODE_TIMEOUT && !pulses) begin
+    mask |= 32'h08;
+    expected |= 32'h08;
+  end else if (mode != MODE_TIMEOUT) begin
+    mask |= 32'h08;
+  end
+  if ((status & mask) != expected)
+    fail($sformatf(
+         "IRQ_STATUS 0x%02h after a calibration with result %0d, expected 0x%02h (mask 0x%02h)",
+         status,
+         result,
+         expected,
+         mask
+         ));
+  reg_write(REG_IRQ_STATUS, '1);
+endtask
+
+// starts a relative calibration of one random lane on a narrow uniform input, and waits for its
+// record to close, with the model's prediction made
+task automatic start_short_calibration(output int lane, output int record_log2,
+                                       output int lfsr_seed, output int result, output int commits);
+  int width;
+  free_spare_for_record();
+  record_log2 = 10 + setup_draw(3);
+  lane = setup_draw(LANES);
+  width = (1 << record_log2) / 14;
+  record_low = 64 + setup_draw(4096 - 128 - width);
+  record_high = record_low + width;
+  plant_uniform(1000 * record_low, 1000 * record_high);
+  reg_write(REG_IRQ_STATUS, '1);
+  commits = model_commits();
+  lfsr_seed = random_seed();
+  hist_known = 1'b0;
+  start_calibration(lane, record_log2, lfsr_seed, commit_policy);
+  predict_calibration(lane, record_log2, lfsr_seed, result);
+  plant_raw_codes(20_000);
+  hist_known = 1'b1;
+endtask
+
+// A relative calibration at a random mode, or one whose build result is cancelled and then
+// discarded or committed by the host.
+task automatic op_calibration(input bit cancel_result);
+  int lane;
+  int record_log2;
+  int lfsr_seed;
+  int result;
+  int commits;
+  int mode;
+  bit pulses;
+  logic [31:0] status;
+  if (cancel_result) begin
+    quiet_traffic();
+    set_policy(1, 0);
+    mode = MODE_WORD_PULSE;
+  end else begin
+    mode = setup_draw(MODES);
+    apply_commit_mode(mode);
+  end
+  pulses = boundary_permille != 0;
+  arm_loose = mode == MODE_TIMEOUT;
+  start_short_calibration(lane, record_log2, lfsr_seed, result, commits);
+  arm_loose = 1'b0;
+  if (setup_draw(2) != 0) window_reads(1'b1);
+  if (cancel_result && result == int'(RESULT_OK)) begin
+    poll_state(SEQ_WAIT_COMMIT, status);
+    if (status[3:0] != SEQ_WAIT_COMMIT) fail("WAIT_COMMIT not seen");
+    host_command(KIND_CANCEL, 0);
+    check_calibration(lane, int'(RESULT_CANCELLED), commits);
+    check_calibration_events(int'(RESULT_CANCELLED), mode, pulses);
+    event_counts[EVENT_CANCEL]++;
+    if (setup_draw(2) != 0) begin
+      host_command(KIND_DISCARD, 0);
+      event_counts[EVENT_DISCARD]++;
+      check_map();
+    end else begin
+      if (setup_draw(3) == 0) host_command(KIND_COMMIT, (lane + 1 + setup_draw(LANES - 1)) % LANES);
+      commit_and_count(KIND_COMMIT, lane, ORIGIN_RECOMMIT_BUILD, setup_draw(MODES));
+    end
+  end else begin
+    check_calibration(lane, result, commits);
+    check_calibration_events(result, mode, pulses);
+    if (result == int'(RESULT_OK) && model_commits() == commits + 1)
+      count_commit(ORIGIN_CALIBRATION, mode);
+    if (result != int'(RESULT_OK)) event_counts[EVENT_REFUSED_CALIBRATION]++;
+  end
+  quiet_traffic();
+endtask
+
+// The calibration reset when idle, in an accumulation, with a build result armed, and with a host
+// commit armed. Nothing armed here can be selected, because no pulse comes and T = 0.
+task automatic op_calibration_reset();
+  int lane;
+  int record_log2;
+  int lfsr_seed;
+  int result;
+  int commits;
+  logic [31:0] earlier;
+  logic [31:0] status;
+  quiet_traffic();
+  set_policy(1, 0);
+  case (setup_draw(
+      4
+  ))
+    0: begin
+      reg_read(REG_STATUS, earlier);
+      reg_write(REG_CTRL, (1 << CTRL_CAL_RESET) | (1 << CTRL_COMMIT_POLICY));
+      model_calibration_reset();
+      reg_read(REG_STATUS, status);
+      if (status[11:8] != earlier[11:8])
+        fail($sformatf(
+             "STATUS.RESULT %0d after an idle calibration reset, was %0d",
+             status[11:8],
+             earlier[11:8]
+             ));
+      check_map();
+    end
+    1: begin
+      free_spare_for_record();
+      record_low  = 1000 + setup_draw(2000);
+      record_high = record_low + 250;
+      plant_uniform(1000 * record_low, 1000 * record_high);
+      lane = setup_draw(LANES);
+      start_calibration(lane, 12, random_seed(), 1);
+      hist_known = 1'b0;
+      poll_state(SEQ_ACCUMULATE, status);
+      if (status[3:0] != SEQ_ACCUMULATE) fail("accumulation not seen");
+      wait_cycles(setup_draw(1500));
+      reg_write(REG_CTRL, (1 << CTRL_CAL_RESET) | (1 << CTRL_COMMIT_POLICY));
+      model_calibration_reset();
+      plant_raw_codes(20_000);
+      wait_idle(status);
+      if (status[11:8] != RESULT_RESET_ABORT)
+        fail($sformatf("STATUS.RESULT %0d after CAL_RESET in accumulation", status[11:8]));
+      check_map();
+    end
+    2: begin
+      start_short_calibration(lane, record_log2, lfsr_seed, result, commits);
+      if (result == int'(RESULT_OK)) begin
+        poll_state(SEQ_WAIT_COMMIT, status);
+        if (status[3:0] != SEQ_WAIT_COMMIT) fail("WAIT_COMMIT not seen");
+        reg_write(REG_CTRL, (1 << CTRL_CAL_RESET) | (1 << CTRL_COMMIT_POLICY));
+        model_calibration_reset();
+        check_calibration(lane, int'(RESULT_RESET_ABORT), commits);
+      end else begin
+        check_calibration(lane, result, commits);
+        event_counts[EVENT_REFUSED_CALIBRATION]++;
+      end
+      reg_write(REG_IRQ_STATUS, '1);
+    end
+    default: begin
+      if (model_spare_state() != int'(SPARE_PREVIOUS)) begin
+        if (model_spare_state() != int'(SPARE_HOST)) free_spare_for_record();
+        host_load(1'b0, 1'b0);
+        host_command(KIND_COMMIT, setup_draw(LANES));
+      end else begin
+        host_command(KIND_REVERT, 0);
+      end
+      wait_cycles(setup_draw(200));
+      reg_write(REG_CTRL, (1 << CTRL_CAL_RESET) | (1 << CTRL_COMMIT_POLICY));
+      model_calibration_reset();
+      reg_read(REG_STATUS, status);
+      if (status[STATUS_ARMED]) fail("STATUS.ARMED high after the calibration reset");
+      check_map();
+    end
+  endcase
+  event_counts[EVENT_CALIBRATION_RESET]++;
+endtask
+
+// rst_n when idle, in an accumulation, with a host commit armed, or in the middle of a host load
+task automatic op_block_reset();
+  logic [31:0] status;
+  quiet_traffic();
+  case (setup_draw(
+      4
+  ))
+    0: ;
+    1: begin
+      free_spare_for_record();
+      plant_uniform(1_000_000, 1_300_000);
+      start_calibration(setup_draw(LANES), 12, random_seed(), 0);
+      poll_state(SEQ_ACCUMULATE, status);
+      wait_cycles(setup_draw(1000));
+    end
+    2: begin
+      set_policy(1, 0);
+      if (model_spare_state() == int'(SPARE_PREVIOUS)) begin
+        host_command(KIND_REVERT, 0);
+      end else begin
+        free_spare_for_record();
+        host_load(1'b0, 1'b0);
+        host_command(KIND_COMMIT, setup_draw(LANES));
+      end
+      wait_cycles(setup_draw(100));
+    end
+    default: begin
+      free_spare_for_record();
+      host_load(1'b0, 1'b1);
+    end
+  endcase
+  epoch_commits += longint'(model_commits());
+  block_reset(1 + setup_draw(4));
+  plant_raw_codes(20_000);
+  last_commit_revert = 1'b0;
+  hist_known = 1'b0;
+  wait_init_done();
+  if (first_output_cycle != SWEEP_CYCLES + OUTPUT_LATENCY)
+    fail($sformatf("first output after rst_n in init cycle %0d", first_output_cycle));
+  check_map();
+  acceptance_limits();
+  event_counts[EVENT_BLOCK_RESET]++;
+endtask
+
+// random register traffic: writes read back, refused writes, read-only registers, the interrupt pin
+// and the front-end synchronizer
+task automatic op_registers();
+  logic [15:0] address;
+  logic [31:0] mask;
+  logic [31:0] old_value;
+  logic [31:0] value;
+  logic [31:0] data;
+  logic [3:0] strobe;
+  int table_index;
+  int word;
+  event_counts[EVENT_REGISTER_ACCESS]++;
+  case (setup_draw(
+      8
+  ))
+    0: begin
+      case (setup_draw(
+          12
+      ))
+        0: begin
+          address = REG_LANE_MASK;
+          mask = 32'hFFFF;
+        end
+        1: begin
+          address = REG_ORDER_PENDING0;
+          mask = '1;
+        end
+        2: begin
+          address = REG_ORDER_PENDING1;
+          mask = '1;
+        end
+        3: begin
+          address = REG_ACK_TIMEOUT;
+          mask = '1;
+        end
+        4: begin
+          address = REG_LIM_CLIP;
+          mask = 32'hFFFF;
+        end
+        5: begin
+          address = REG_LIM_MIN_SPAN;
+          mask = 32'h1FFF;
+        end
+        6: begin
+          address = REG_LIM_DIST;
+          mask = 32'hFFFF;
+        end
+        7: begin
+          address = REG_LIM_MIN_BIN;
+          mask = '1;
+        end
+        8: begin
+          address = REG_LIM_INL;
+          mask = 32'hFFFF;
+        end
+        9: begin
+          address = REG_LIM_CLAMP;
+          mask = 32'hFFFF;
+        end
+        10: begin
+          address = REG_LIM_TAIL;
+          mask = 32'hFFFF;
+        end
+        default: begin
+          address = REG_IRQ_ENABLE;
+          mask = 32'h3F;
+        end
+      endcase
+      reg_read(address, old_value);
+      value = {16'(setup_draw(65536)), 16'(setup_draw(65536))};
+      reg_write(address, value);
+      reg_check(address, value, mask, $sformatf("register 0x%03h", address));
+      reg_write(address, old_value);
+    end
+    1: begin
+      reg_read(REG_ACK_TIMEOUT, old_value);
+      value  = {16'(setup_draw(65536)), 16'(setup_draw(65536))};
+      strobe = 4'(setup_draw(16));
+      reg_write_strobe(REG_ACK_TIMEOUT, value, strobe, 1'b0);
+      for (int b = 0; b < 4; b++) if (!strobe[b]) value[8*b+:8] = old_value[8*b+:8];
+      reg_check(REG_ACK_TIMEOUT, value, '1, "ACK_TIMEOUT after a strobed write");
+    end
+    2: begin
+      case (setup_draw(
+          5
+      ))
+        0: begin
+          reg_write_strobe(REG_CTRL, (1 << CTRL_MODE) | (commit_policy << CTRL_COMMIT_POLICY), 4'hF,
+                           1'b1);
+          reg_check(REG_CTRL, commit_policy << CTRL_COMMIT_POLICY, 32'h0000_011F,
+                    "CTRL after the refused absolute mode");
+        end
+        1: begin
+          reg_read(REG_RECORD_LOG2, old_value);
+          reg_write_strobe(REG_RECORD_LOG2, setup_draw(2) != 0 ? 9 - setup_draw(10
+                           ) : 33 + setup_draw(31), 4'hF, 1'b1);
+          reg_check(REG_RECORD_LOG2, old_value, '1, "RECORD_LOG2 after a refused write");
+        end
+        2: begin
+          reg_read(REG_LFSR_SEED, old_value);
+          reg_write_strobe(REG_LFSR_SEED, 0, 4'hF, 1'b1);
+          reg_check(REG_LFSR_SEED, old_value, '1, "LFSR_SEED after a zero write");
+        end
+        3: begin
+          reg_read(REG_TABLE_SEL, old_value);
+          reg_write_strobe(REG_TABLE_SEL, 17 + setup_draw(15), 4'hF, 1'b1);
+          reg_check(REG_TABLE_SEL, old_value, '1, "TABLE_SEL after a refused write");
+        end
+        default: begin
+          reg_write_strobe(REG_GENERATION, setup_draw(65536), 4'hF, 1'b1);
+          check_map();
+        end
+      endcase
+    end
+    3: begin
+      // a live table and a strobed spare write both end with PSLVERR and change nothing
+      table_index = setup_draw(2) != 0 ? model_map(setup_draw(LANES)) : model_spare();
+      word = setup_draw(TABLE_WORDS);
+      reg_write(REG_TABLE_SEL, table_index);
+      if (table_index == model_spare())
+        reg_write_strobe(TABLE_WINDOW + 16'(4 * word), setup_draw(1 << 30), 4'(1 + setup_draw(14)),
+                         1'b1);
+      else reg_write_strobe(TABLE_WINDOW + 16'(4 * word), setup_draw(1 << 30), 4'hF, 1'b1);
+      reg_check(TABLE_WINDOW + 16'(4 * word), model_table_word(table_index, word), '1, $sformatf(
+                "table %0d word %0d after a refused write", table_index, word));
+      check_map();
+    end
+    4: begin
+      reg_check(REG_ID, 32'h4F53_5443, '1, "ID");
+      reg_check(REG_PARAMS, {2'd0, 6'(BIN_W), 8'(LANES + 1), 8'(CODE_W), 8'(LANES)}, '1, "PARAMS");
+      reg_check(REG_ORDER_ACTIVE0, 32'h7654_3210, '1, "ORDER_ACTIVE0");
+      reg_check(REG_ORDER_ACTIVE1, 32'hFEDC_BA98, '1, "ORDER_ACTIVE1");
+      reg_check(REG_CTRL, commit_policy << CTRL_COMMIT_POLICY, 32'h0000_011F, "CTRL");
+    end
+    5: check_map();
+    6: begin
+      // cal_ack is only synchronized and shown, because relative mode never waits for it
+      cal_ack <= setup_draw(2) != 0;
+      wait_cycles(4);
+      reg_check(REG_FRONT_END, {30'd0, cal_ack, 1'b0}, 32'h3, "FRONT_END");
+    end
+    default: begin
+      value = 32'(setup_draw(64));
+      reg_write(REG_IRQ_ENABLE, value);
+      reg_read(REG_IRQ_STATUS, data);
+      wait_cycles(2);
+      if (irq != |(data & value))
+        fail($sformatf("irq %0d with IRQ_STATUS 0x%02h and IRQ_ENABLE 0x%02h", irq, data, value));
+    end
+  endcase
+endtask
+
+// The first acceptance of the requirements, at least 200 commits that take effect under full
+// traffic. Each is drawn at random from host loads of the spare (full and partial), reverts and
+// reverts of reverts, cancels followed by a re-commit, and relative calibrations of random sub-ADCs
+// with records of 2^10 to 2^12 words, whose built tables the model predicts from RECORD_INDEX. A
+// cancelled build result is discarded or committed by the host. Each commit takes the immediate
+// policy, the boundary policy with pulses on words or between them, or the boundary timeout.
+// Register traffic, window reads of live tables and histograms, rst_n pulses of 1 to 4 cycles and
+// calibration resets come in between. Every output word is checked against the model, with latency
+// 6. The cal_ack delays of the acceptance are not exercised, because absolute mode is not built and
+// CTRL.MODE = 1 is refused.
+task automatic test_commits_200();
+  int reset_points[$];
+  int resets;
+  int operations;
+  int draw;
+  longint total;
+  longint counted;
+  watchdog_limit = 60_000_000;
+  check_first_reset_cycle = 1'b1;
+  epoch_commits = 0;
+  last_commit_revert = 1'b0;
+  hist_known = 1'b0;
+  foreach (commit_counts[origin, mode]) commit_counts[origin][mode] = 0;
+  foreach (event_counts[i]) event_counts[i] = 0;
+  inl_plant(1000, 1'b0, 300);
+  plant_raw_codes(20_000);
+  quiet_traffic();
+  wait_init_done();
+  acceptance_limits();
+  resets = 3 + setup_draw(3);
+  for (int i = 0; i < resets; i++) reset_points.push_back(10 + setup_draw(180));
+  reset_points.sort();
+
+  operations = 0;
+  while (total_commits() < longint'(COMMIT_TARGET) && operations < OPERATION_LIMIT) begin
+    operations++;
+    if (reset_points.size() > 0 && total_commits() >= longint'(reset_points[0])) begin
+      void'(reset_points.pop_front());
+      op_block_reset();
+      continue;
+    end
+    draw = setup_draw(100);
+    if (draw < 24) op_host_commit();
+    else if (draw < 38) op_revert();
+    else if (draw < 50) op_cancel();
+    else if (draw < 68) op_calibration(setup_draw(5) == 0);
+    else if (draw < 80) op_registers();
+    else if (draw < 90) window_reads(1'b0);
+    else if (draw < 95) op_calibration_reset();
+    else wait_cycles(setup_draw(500));
+  end
+
+  quiet_traffic();
+  wait_cycles(100);
+  check_map();
+  if (model_armed() != 0) fail("a commit is still armed at the end of the run");
+  total   = total_commits();
+  counted = 0;
+  foreach (commit_counts[origin, mode]) counted += longint'(commit_counts[origin][mode]);
+  $display("SUMMARY %0d operations, %0d commits, %0d counted by kind", operations, total, counted);
+  for (int origin = 0; origin < ORIGINS; origin++)
+    $display(
+        "SUMMARY %-34s immediate %3d  word pulse %3d  gap pulse %3d  timeout %3d",
+        origin_name(
+            origin
+        ),
+        commit_counts[origin][MODE_IMMEDIATE],
+        commit_counts[origin][MODE_WORD_PULSE],
+        commit_counts[origin][MODE_GAP_PULSE],
+        commit_counts[origin][MODE_TIMEOUT]
+    );
+  $display(
+      "SUMMARY loads full %0d partial %0d, cancels %0d (lost to a pulse %0d), discards %0d, releases %0d",
+      event_counts[EVENT_FULL_LOAD], event_counts[EVENT_PARTIAL_LOAD], event_counts[EVENT_CANCEL],
+      event_counts[EVENT_CANCEL_LOST], event_counts[EVENT_DISCARD], event_counts[EVENT_RELEASE]);
+  $display(
+      "SUMMARY refused calibrations %0d, rst_n pulses %0d, calibration resets %0d, register operations %0d, table reads %0d, histogram reads %0d",
+      event_counts[EVENT_REFUSED_CALIBRATION], event_counts[EVENT_BLOCK_RESET],
+      event_counts[EVENT_CALIBRATION_RESET], event_counts[EVENT_REGISTER_ACCESS],
+      event_counts[EVENT_TABLE_READ], event_counts[EVENT_HIST_READ]);
+  if (counted != total)
+    fail($sformatf("%0d commits reached the output, %0d were counted by kind", total, counted));
+  if (total < longint'(COMMIT_TARGET))
+    fail($sformatf(
+         "%0d commits took effect in %0d operations, %0d needed", total, operations, COMMIT_TARGET
+         ));
+  if (event_counts[EVENT_BLOCK_RESET] < 3)
+    fail($sformatf("%0d rst_n pulses in the run", event_counts[EVENT_BLOCK_RESET]));
+  if (words_checked == 0 || latency_min != OUTPUT_LATENCY || latency_max != OUTPUT_LATENCY)
+    fail($sformatf("latency %0d to %0d over %0d words", latency_min, latency_max, words_checked));
+endtask
+
 task automatic run_test();
   case (test_name)
     "identity": test_identity();
@@ -1516,6 +2261,7 @@ task automatic run_test();
     "spare_busy": test_spare_busy();
     "init_commands": test_init_commands();
     "reset_outputs": test_reset_outputs();
+    "commits_200": test_commits_200();
     default: fail($sformatf("unknown test %s", test_name));
   endcase
 endtask

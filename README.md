@@ -70,6 +70,7 @@ uncertainty held back for the layout.
 | Solve and build per sub-ADC, full-scale span | about 10,450 cycles with the host slot, at most 11,455 with random stalls (limit 16,384) | `make unit-solve` |
 | One-round spur fall, INL scaled by sin(2 pi i/16), exact histograms | 41.1 dB (a reference after correction gives 14.4 dB) | `make test` (plan_spur) |
 | Common-curve drift over 100 relative rounds, 2^24-word records | 0.21 LSB rms (a reference after correction gives 5.7 LSB rms) | `make test` (plan_drift) |
+| One-round spur fall on sampled 2^30-word histograms, three random plants with bows and steps up to 3 LSB, 0.5 LSB noise | 21.6 to 25.5 dB | `make test` (plan_record) |
 | Mutants (deliberate one-line test bugs) | 29 of 30 caught, 1 waived with its reason | `make mutants` |
 
 ## Building and testing
@@ -100,7 +101,7 @@ Tool versions, and which tool runs each step, are given in `tools/README.rst`.
 |---|---|
 | Absolute mode is not built | The sine code-density solve, the cal_req/cal_ack handshake with its guard window and timeouts, and the curve pass are missing. `CTRL.MODE` = 1 is refused and `cal_req` stays low. |
 | The common curve is never written | Only the curve pass of absolute mode writes it, so relative mode always uses the identity curve and synthesis removes the two curve memories. |
-| The 20 dB spur figure of the requirements is not measured on the RTL | It needs records of about 2^28 words a sub-ADC (16 lanes, over 4 x 10^9 cycles), beyond the simulator. The arithmetic is measured on whole histograms (plan_spur) and the RTL is held to it bit for bit on short records. |
-| The 200-commit acceptance run is not yet at its size | random_commits makes about 40 commits a seed over three seeds. |
+| The 20 dB spur figure of the requirements is not measured on the RTL | It needs records of 2^30 words a sub-ADC (16 lanes, over 10^10 cycles), beyond the simulator. The arithmetic is measured on sampled and exact histograms (plan_record, plan_spur) and the RTL is held to it bit for bit on short records. The margin is small: 21.6 dB on the worst of three random plants at 2^30 words, and 2^28 words fall short. |
+| The 200-commit acceptance run has no cal_ack delays | commits_200 makes over 200 commits a seed, but cal_ack delays need absolute mode. |
 | Formal proofs, line and branch coverage, layout and equivalence | Not yet part of the flow. Timing is the synthesis estimate only. |
 | One mutant waived | Row 18 changes a reset value that is never observed (argued by reading, not proved). |
