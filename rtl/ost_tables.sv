@@ -208,6 +208,16 @@ module ost_tables #(
     );
   end
 
+  // host-copy word of one table, 0 for an index past the last table
+  function automatic logic [DATA_W-1:0] bank_word(input logic [TABLE_W-1:0] table_index);
+    bank_word = '0;
+    for (int unsigned index = 0; index < TABLES; index++) begin
+      if (table_index == TABLE_W'(index)) begin
+        bank_word = bank_host_data[index];
+      end
+    end
+  endfunction
+
   // host completion
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -231,12 +241,7 @@ module ost_tables #(
       host_table_s1_q <= host.table_index;
     end
     if (host_read_s1_q) begin
-      host_rdata_q <= '0;
-      for (int unsigned index = 0; index < TABLES; index++) begin
-        if (host_table_s1_q == TABLE_W'(index)) begin
-          host_rdata_q <= bank_host_data[index];
-        end
-      end
+      host_rdata_q <= bank_word(host_table_s1_q);
     end
   end
 
@@ -260,12 +265,7 @@ module ost_tables #(
       build_table_s1_q <= build.read_table;
     end
     if (build_read_s1_q) begin
-      build_data_q <= '0;
-      for (int unsigned index = 0; index < TABLES; index++) begin
-        if (build_table_s1_q == TABLE_W'(index)) begin
-          build_data_q <= bank_host_data[index];
-        end
-      end
+      build_data_q <= bank_word(build_table_s1_q);
     end
   end
 
