@@ -123,6 +123,23 @@ otherwise emits a match for k and pops the target. That one comparison is the lo
 closes in one cycle. Matches go through the divider, restoring stages of one quotient bit each,
 and leave in code order with valid and ready. The divider is credit-controlled, so it never stalls.
 
+Sine path
+---------
+
+In absolute mode ost_solve runs a second pipeline behind the same readers. After the statistics
+pass a prepass feeds C(0) and C(4094) of both histograms through the divider and the cosine stage,
+then D of each through the divider for the gain, and checks D. The table pass then streams the
+target one code per cycle: the running sum C(k-1), the divider for q(k), the cosine table lookup
+and interpolation, the subtraction of u1, the v x g product in two stages, the product with 2047 by
+shift and subtract, and the level Lf(k), which leaves on the match interface in code order. The
+curve pass streams the reference the same way. The cosine table is a constant ROM of 1,024 entries
+of 21 bits with the difference to the next entry beside each, generated once by
+``scripts/cosine_table`` and registered on both sides.
+
+ost_build forms n(k) from each pair of consecutive levels and sends it through the clamp and checks
+of relative mode, bypassing the curve lookup and the seams. In the curve pass it writes T(2m) and
+T(2m+1) into the two curve memories in one cycle.
+
 Build
 -----
 
@@ -135,15 +152,18 @@ Budget
 ------
 
 Relative mode needs 2,048 cycles of statistics, at most 8,192 comparator steps and about 60 cycles
-of pipeline, or about 10,300 cycles, against 16,384 allowed per sub-ADC. The host slot costs one
-cycle in 16 of the solver's reads.
+of pipeline, or about 10,300 cycles, against 16,384 allowed per sub-ADC. Absolute mode needs 2,048
+cycles of statistics, about 150 of prepass, and 4,096 cycles each for the table and curve passes
+with their pipelines, or about 10,600. The host slot costs one cycle in 16 of the solver's reads.
 
 Scheduler
 =========
 
 ost_seq runs each calibration: CLEAR (2,048 cycles), ACCUMULATE until ost_hist reports 2^L eligible
-words, STATS, CLAIM (one cycle), SOLVE (matching and build), and WAIT_COMMIT until the armed commit
-completes. It starts a record only when no commit is armed and the spare is in FREE or PREVIOUS,
+words, STATS (with the prepass in absolute mode), CLAIM (one cycle), SOLVE (matching or the table
+pass, and the build), CURVE (absolute mode only) and WAIT_COMMIT until the armed commit completes.
+In absolute mode it also runs the cal_req/cal_ack handshake and its timeouts, and gives ost_hist the
+gate of each word leaving the guard delay line: the synchronized cal_ack high in the last 33 cycles. It starts a record only when no commit is armed and the spare is in FREE or PREVIOUS,
 and refuses with SPARE_BUSY when the claim fails or the host touched the spare during the record. A
 finished build is armed straight from BUILD in the next cycle, so the spare never waits in READY for
 the scheduler. Host commands

@@ -237,7 +237,8 @@ Record
 For each target sub-ADC the scheduler clears both histograms (2,048 cycles), then accumulates a record
 of 2^L eligible words, where L is ``RECORD_LOG2``. The record's first word is the first valid word
 after the record opens, and its word index is stored in ``RECORD_INDEX``. In relative mode every
-valid word from the first word on is eligible until the record is full. The reset value of L is
+valid word from the first word on is eligible until the record is full. In absolute mode a word must
+also meet the guard window of the calibration sine handshake. The reset value of L is
 30, the record that one relative round needs for a 20 dB fall of the interleaving spurs on
 broadband input, because shorter records leave histogram sampling noise of the same order as the
 residual mismatch. The record opens a few
@@ -303,9 +304,49 @@ Code Name           Refused when
 A refused calibration leaves the map and every live table unchanged. A spare that the build had
 claimed becomes FREE.
 
-Absolute mode and the calibration sine handshake are specified in *Ostrich-CAL numerics*,
-section *Absolute mode*, and are not yet built. ``CTRL.MODE`` = 1 is refused with PSLVERR until
-then.
+The mode of a calibration is ``CTRL.MODE`` at its start, so a write of the mode during a round
+applies from the next calibration. From the last eligible word of a record to the arming of its
+commit, or to its refusal, a calibration takes at most 16,384 cycles in either mode, whatever the APB
+traffic.
+
+Absolute calibration
+--------------------
+
+In absolute mode the histograms take the calibration sine, which the front-end controller switches
+in while ``cal_req`` is high, and the table comes from the sine code-density method of *Ostrich-CAL
+numerics*, section *Absolute mode*. The sequence adds the handshake below, and an accepted build is
+followed by the curve pass (``SEQ_STATE`` CURVE), which writes the common curve from the reference
+histogram before the commit is armed. The spare stays in BUILD during the pass. A commit that is
+then cancelled keeps the new curve.
+
+The calibration sine overdrives full scale, so several percent of an absolute record is normally
+overrange. The host raises ``LIM_CLIP`` for absolute rounds accordingly.
+
+Calibration sine handshake
+--------------------------
+
+``cal_req`` and ``cal_ack`` form a four-phase handshake. Below, "ack" is ``cal_ack`` after its
+synchronizer, which in every cycle is the port value of two cycles earlier and is shown in
+``FRONT_END[1]``.
+
+1. At the start of an absolute calibration the scheduler waits for ack low, then raises ``cal_req``.
+   The histogram clear runs at the same time.
+2. The record opens once the clear has ended, ``cal_req`` is high, no commit is armed and the spare
+   is in FREE or PREVIOUS. It does not wait for ack.
+3. A valid word presented in cycle c is eligible when the record is open and not full, and
+   ``cal_ack`` was high at the port in all 33 cycles from c-16 to c+16. The 16 cycles on each side
+   are the guard window, which discards the words around every edge of ``cal_ack``. While ``cal_ack``
+   is low the accumulation pauses.
+4. When the record is full, ``cal_req`` falls within 32 cycles of the cycle in which the record's last
+   eligible word was presented. The scheduler does not wait for ack to fall. The next absolute
+   calibration does, in step 1.
+
+Each of these waits is limited to ``ACK_TIMEOUT`` cycles (0 disables the limit): ack low in step 1,
+ack high after ``cal_req`` rises, and every pause, counted from the cycle in which ack falls while the
+record is open and not full to the cycle in which it rises. A wait that reaches the limit ends the
+calibration with ACK_TIMEOUT, and ``cal_req`` falls in the next cycle. ``cal_req`` is low in relative
+mode, while ``rst_n`` is low, and from the cycle after a calibration reset, and ``cal_ack`` is ignored
+outside absolute calibrations.
 
 Host access
 ===========

@@ -115,12 +115,96 @@ m = 0 to 2047 as {b(2m+1), b(2m)} into the spare before it decides.
 Absolute mode
 =============
 
-Absolute mode is not built yet. The plan, which the build of that mode will settle to the bit, is
-below.
+Absolute mode measures the target sub-ADC with the calibration sine, which slightly overdrives full
+scale, and takes its transition levels from the cumulative histogram by the sine code-density
+method. The endpoint gain and offset are removed, so level 1 lands on 0.5 LSB and level 4095 on
+4094.5 LSB. The same arithmetic applied to the reference histogram gives the common curve.
 
-Transition level k (k = 1 to 4095) of a histogram is u(k) = -cos(pi * C(k-1) / N), with C/N from the
-divider at 20 fractional bits, the cosine from a 1,024-entry quarter-wave table with 18 fractional
-bits and linear interpolation, and the endpoint gain (19 bits) and offset mapping u(1) and u(4095)
-onto the ideal levels 0.5 and 4094.5. The curve pass writes T(0) = T(1) - 32. Code centres are the mean of their two levels, rounded to
-nearest at 12.4. An accepted absolute calibration then runs the curve pass, which computes the levels
-of the reference histogram the same way and writes them into the common curve.
+The statistics pass and its checks are those of relative mode, with one addition to
+AMPLITUDE_LOW, which also applies when h_t(0) = 0 or h_t(4095) = 0. The sine must reach both
+end codes, or the endpoints are not defined.
+
+Phase quotient
+--------------
+
+For a histogram h with cumulative counts C and the accepted count N, and k = 1 to 4095::
+
+    q(k) = floor(C(k-1) * 2^20 / N)                     (21 bits, 0 <= q(k) <= 2^20)
+
+N has 33 bits. When N = 2^32 the division is exact as q(k) = floor(C(k-1) / 2^12). q(k) = 2^20
+exactly when C(k-1) = N, which a reference histogram with h(4095) = 0 gives.
+
+Cosine
+------
+
+The cosine table holds Q(i) = round(2^20 * cos(pi * i / 2048)) for i = 0 to 1023, 21-bit unsigned
+values with Q(0) = 2^20, rounded half up. Q(1024) = 0 is not stored. The level on the unit circle is
+u(k) = -cos(pi * q(k) / 2^20), signed with 20 fractional bits (22 bits)::
+
+    if q < 2^19:  p = q,         s = -1
+    else:         p = 2^20 - q,  s = +1                  (0 <= p <= 2^19)
+    i = floor(p / 2^9),  r = p mod 2^9                    (0 <= i <= 1024)
+    d = Q(i) - Q(i+1)                                     (i < 1024, 11 bits)
+    c = Q(i) - floor(d * r / 2^9)                         (c = 0 when i = 1024)
+    u = s * c
+
+The interpolation and its truncation cost under 0.001 LSB at full scale.
+
+Endpoint gain and offset
+------------------------
+
+A prepass after the statistics pass computes, for the target and for the reference histogram::
+
+    u1 = u(1),  u2 = u(4095),  D = u2 - u1               (D <= 2^21)
+
+The calibration is refused with CLIPPING when D <= 2^20 for the target or for the reference. Such a
+D means that about a third of the record or more sits in each end code, which only hard clipping
+gives, and it would overflow the gain. This check comes after LOW_BIN_COUNT in the order of the
+checks, because it needs the statistics. Otherwise the gain is::
+
+    g = floor(2^40 / D)                                   (20 bits, 2^19 <= g < 2^20)
+
+which the divider forms with a dividend of 2^21 and the divisor D. The level above the lower
+endpoint, in units of 2^-10 LSB, is then::
+
+    v(k)  = u(k) - u1                                     (0 <= v(k) <= D, 22 bits)
+    Lf(k) = floor(2047 * v(k) * g / 2^29)                 (0 <= Lf(k) <= 4094 * 1024, 22 bits)
+
+so that transition level k sits at 0.5 + Lf(k) / 1024 LSB. Lf(1) = 0. The product v * g has 42 bits
+and the product with 2047 has 53, and both are exact.
+
+Table entries
+-------------
+
+Code centres are the mean of their two levels, rounded to nearest at 12.4. The two end codes have
+no outer level, so they are given one of nominal width, Lf(0) = Lf(1) - 1024 and
+Lf(4096) = Lf(4095) + 1024. For k = 0 to 4095::
+
+    n(k) = floor((Lf(k) + Lf(k+1) + 1088) / 128)
+
+so that n(0) = 0 and n(4095) is near 65520. Every n(k) lies in 0 to 65535. The entries are
+a(k) = n(k) for every code, with no carried-over entries, and then pass the monotonic clamp and the
+final checks above, with INL_LIMIT applied over the span k_lo to k_hi of the statistics pass. The
+levels never decrease with k, so an absolute result is never NON_MONOTONIC.
+
+Common curve
+------------
+
+An absolute calibration whose entries pass every check runs the curve pass before its commit is
+armed. The pass computes Lf_r(j) of the reference histogram with the reference's own u1, D and g,
+and writes::
+
+    T(0) = -16
+    T(j) = floor((Lf_r(j) + 16) / 32) + 16               (j = 1 to 4095)
+
+T(j) then is transition level j in units of 1/32 LSB, rounded to nearest, and T(0) = T(1) - 32
+because Lf_r(1) = 0. ``STATUS.CURVE_VALID`` falls at the start of the pass and rises at its end, so
+a calibration reset in the pass leaves the identity curve in force.
+
+Accuracy
+--------
+
+Only rounded centres leave the block, so the floating-point model is compared on centres. Rounding
+to nearest at 12.4 costs at most 1/32 LSB. The quotient's 20 bits cost at most 0.006 LSB, the
+cosine table and its interpolation under 0.002 LSB, and the gain's 20 bits at most 0.008 LSB at full
+scale, so the entries agree with the exact method within 1/16 LSB.
