@@ -127,8 +127,8 @@ Sine path
 ---------
 
 In absolute mode ost_solve runs a second pipeline behind the same readers. After the statistics
-pass a prepass feeds C(0) and C(4094) of both histograms through the divider and the cosine stage,
-then D of each through the divider for the gain, and checks D. The table pass then streams the
+pass a prepass feeds C_r(0) and C_r(4094) of the reference through the divider and the cosine
+stage, checks D and feeds it through the divider for the gain. The table pass then streams the
 target one code per cycle: the running sum C(k-1), the divider for q(k), the cosine table lookup
 and interpolation, the subtraction of u1, the v x g product in two stages, the product with 2047 by
 shift and subtract, and the level Lf(k), which leaves on the match interface in code order. The
@@ -161,10 +161,13 @@ Scheduler
 
 ost_seq runs each calibration: CLEAR (2,048 cycles), ACCUMULATE until ost_hist reports 2^L eligible
 words, STATS (with the prepass in absolute mode), CLAIM (one cycle), SOLVE (matching or the table
-pass, and the build), CURVE (absolute mode only) and WAIT_COMMIT until the armed commit completes.
+pass, and the build), CURVE (absolute mode only) and WAIT_COMMIT until the armed commit completes. A started curve pass
+is not stopped by the calibration reset, so the solver and the build ignore the reset in the pass
+and the scheduler holds the next calibration until the pass ends.
 In absolute mode it also runs the cal_req/cal_ack handshake and its timeouts, and gives ost_hist the
 gate of each word leaving the guard delay line: the synchronized cal_ack high in the last 33 cycles. It starts a record only when no commit is armed and the spare is in FREE or PREVIOUS,
 and refuses with SPARE_BUSY when the claim fails or the host touched the spare during the record. A
-finished build is armed straight from BUILD in the next cycle, so the spare never waits in READY for
+finished build is armed straight from BUILD in the next cycle (after the curve pass in absolute
+mode), so the spare never waits in READY for
 the scheduler. Host commands
 other than ORDER_APPLY pass through it to ost_tables, one a cycle, with the claim taking priority.

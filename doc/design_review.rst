@@ -106,3 +106,42 @@ were reviewed again in the same way.
    candidates were never taken.                                              BUSY during the sweep.                           ``init_commands``
 13 STATUS.SPARE_STATE had no encoding.                              Low      Codes given with the spare states.               Registers unit bench, ``spare_states``
 == ================================================================ ======== ================================================ ==========================================
+
+Review of absolute mode
+=======================
+
+The absolute-mode arithmetic, the calibration sine handshake and the curve pass were reviewed
+before their RTL was written, with worked cases in a NumPy re-implementation of the plan.
+
+== ================================================================ ======== ================================================ ==========================================
+#  Failing case                                                     Severity Fix                                              Covered by
+== ================================================================ ======== ================================================ ==========================================
+1  Each target was scaled to its own end levels and the curve to    High     The target's levels use the reference's          None yet
+   the ensemble's. With sub-ADC 0 at +2 LSB offset, absolute                endpoints and gain, signed, with entries
+   tables of sub-ADCs 0 and 1 differ by 2 LSB at every input, and           clamped to 0 to 65535.
+   a relative round then moves sub-ADC 0 by 1.9 LSB.
+2  A sine 2 LSB short of full scale still gets noise counts into    High     AMPLITUDE_LOW when an end bin of either          None yet
+   both end bins, passes the empty-bin check and leaves 1.9 LSB of           histogram holds less than LIM_END of the
+   residual INL. The reference's end bins were never checked.               record (reset value 0x0140).
+3  The residual INL depends on the sine: 0.07 LSB for a continuous  Medium   The interface states the sine and windows that   None yet
+   incommensurate tone, 0.9 to 2.8 LSB for random phases, short             the figure is measured with. The acceptance
+   windows or a tone near a small ratio.                                    test uses that sine, plus one gated case.
+4  The guard window assumed zero front-end latency. At 20 cycles    Medium   The interface bounds the offset between          None yet
+   of latency every window lets user words in and leaves 3.7 LSB            cal_ack edges and the sine's words at 16
+   of error, still accepted.                                                cycles, and a longer latency delays cal_ack.
+5  No timer ran when cal_ack rose and fell during the clear, or     Medium   One progress timer while cal_req is high and     None yet
+   toggled faster than the 33-cycle guard, so the calibration               the record not full, restarted at the request
+   hung.                                                                    and at each eligible word.
+6  A calibration reset in the curve pass left the identity curve,   Medium   A started curve pass runs to its end.            None yet
+   bringing back a bow that an earlier absolute round had removed.
+7  Arming "in the cycle after the build ends" contradicted the      Low      Arming follows the curve pass in absolute mode,  None yet
+   curve pass that comes first.                                             stated in every place.
+8  The D check sat after LOW_BIN_COUNT in one document and with     Low      CLIPPING, first, names the D check.              None yet
+   CLIPPING in the other.
+9  ACK_TIMEOUT was not defined to the cycle, nor a write of it in   Low      Timers defined to the cycle. ACK_TIMEOUT is      None yet
+   a wait.                                                                  sampled at the start of each calibration.
+10 Which word a histogram read costs was undefined in absolute      Low      The interface states the freedom: a word of the  None yet
+   mode, where words reach the histograms later.                            last 24 cycles or none, never an ineligible one.
+11 The accuracy budget understated the cosine term and left out     Low      Budget corrected: about 0.052 LSB worst case     None yet
+   the endpoint term.                                                       against 1/16.
+== ================================================================ ======== ================================================ ==========================================

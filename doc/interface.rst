@@ -55,8 +55,8 @@ following cycle. It aborts any accumulation, solve or build, and records RESET_A
 word. An armed commit whose word has not been selected
 is disarmed. The spare is then classified by its content: a build result (in BUILD, READY or ARMED)
 becomes FREE, a revert returns to PREVIOUS and a host load to HOST. A commit whose word was selected
-completes. A histogram clear that has started runs to its end. A curve pass in progress leaves the
-common curve invalid. The map, the tables, the correction path, the registers, the counters and the
+completes. A histogram clear that has started runs to its end. A curve pass that has started runs
+to its end, and the next calibration starts after it. The map, the tables, the correction path, the registers, the counters and the
 histogram contents are otherwise untouched. A calibration reset in the cycle of the build's claim
 wins, so the claim is not made and the spare keeps its state.
 
@@ -168,7 +168,7 @@ lane generation. Sources of a commit:
 
 A commit is first armed (state ARMED), with the policy in ``CTRL.COMMIT_POLICY`` at the arming cycle.
 A host command arms in its command cycle, and the scheduler arms a build result in the cycle after
-the build ends. Only one commit is armed at a time. The commit word is selected in exactly one
+the build ends, or in absolute mode after the curve pass ends. Only one commit is armed at a time. The commit word is selected in exactly one
 cycle, among the valid words presented on the ADC port in the arming cycle or later (the
 candidates):
 
@@ -208,7 +208,7 @@ CANCEL            A commit armed and its word not yet   Disarms. A build result 
 CLAIM             Spare in FREE, PREVIOUS or HOST       Spare becomes HOST
 RELEASE           Spare in HOST                         Spare becomes FREE
 DISCARD           Spare in READY                        Spare becomes FREE
-CURVE_CLEAR       No calibration running                Common curve becomes identity
+CURVE_CLEAR       No calibration or curve pass running  Common curve becomes identity
 ================= ===================================== ============================================
 
 A calibration waiting for its commit to complete ends with result CANCELLED when the host cancels it.
@@ -271,7 +271,8 @@ Calibration sequence
 ``CTRL.START`` starts a round over the sub-ADCs in ``LANE_MASK``, in increasing order. Each
 calibration clears, accumulates, solves and builds, then arms the commit of its table at the
 commit policy. A record starts only when no commit is armed and the spare is in FREE or PREVIOUS.
-The scheduler arms a finished build in the cycle after the build ends, and the spare goes from BUILD
+The scheduler arms a finished build in the cycle after the build ends (in absolute mode, after the
+curve pass ends), and the spare goes from BUILD
 to ARMED directly, so no host command can meet a finished build in READY. After the
 statistics pass the build claims the spare, which succeeds only in FREE or PREVIOUS and only if the
 host has not claimed, written, committed, reverted or cancelled since the record started. The
@@ -289,9 +290,11 @@ Code Name           Refused when
 0    OK             Committed
 1    RESET_ABORT    The calibration reset came before the calibration's commit word was selected
 2    ACK_TIMEOUT    A cal_ack wait or pause passed ``ACK_TIMEOUT`` cycles (absolute mode)
-3    CLIPPING       The overrange count exceeds the clipping limit
+3    CLIPPING       The overrange count exceeds the clipping limit, or, in absolute mode, the
+                    reference's end levels are a unit or less apart
 4    AMPLITUDE_LOW  The reference histogram is narrower than ``LIM_MIN_SPAN``, or, in absolute
-                    mode, bin 0 or bin 4095 of the target is empty
+                    mode, bin 0 or bin 4095 of either histogram holds less than ``LIM_END`` of
+                    the record
 5    TONE_LOCKED    The lane-distribution distance exceeds its limit
 6    MISSING_CODE   A bin inside the target's span is empty
 7    LOW_BIN_COUNT  A bin inside the target's span is below ``LIM_MIN_BIN``
@@ -329,24 +332,40 @@ Calibration sine handshake
 synchronizer, which in every cycle is the port value of two cycles earlier and is shown in
 ``FRONT_END[1]``.
 
-1. At the start of an absolute calibration the scheduler waits for ack low, then raises ``cal_req``.
-   The histogram clear runs at the same time.
+1. At the start of an absolute calibration (its first CLEAR cycle, cycle s) the scheduler waits for
+   ack low, then raises ``cal_req``. The histogram clear runs at the same time.
 2. The record opens once the clear has ended, ``cal_req`` is high, no commit is armed and the spare
    is in FREE or PREVIOUS. It does not wait for ack.
 3. A valid word presented in cycle c is eligible when the record is open and not full, and
    ``cal_ack`` was high at the port in all 33 cycles from c-16 to c+16. The 16 cycles on each side
    are the guard window, which discards the words around every edge of ``cal_ack``. While ``cal_ack``
-   is low the accumulation pauses.
+   is low the accumulation pauses. An eligible word reaches the histograms in cycle c+18.
 4. When the record is full, ``cal_req`` falls within 32 cycles of the cycle in which the record's last
    eligible word was presented. The scheduler does not wait for ack to fall. The next absolute
    calibration does, in step 1.
 
-Each of these waits is limited to ``ACK_TIMEOUT`` cycles (0 disables the limit): ack low in step 1,
-ack high after ``cal_req`` rises, and every pause, counted from the cycle in which ack falls while the
-record is open and not full to the cycle in which it rises. A wait that reaches the limit ends the
-calibration with ACK_TIMEOUT, and ``cal_req`` falls in the next cycle. ``cal_req`` is low in relative
-mode, while ``rst_n`` is low, and from the cycle after a calibration reset, and ``cal_ack`` is ignored
-outside absolute calibrations.
+The front-end controller must raise ``cal_ack`` no earlier than 16 cycles before the first word of
+the sine is presented on ``adc_code``, and drop it no later than 16 cycles after the last. A front
+end with more latency than that delays its ``cal_ack`` to match.
+
+``ACK_TIMEOUT`` is sampled at the start of each calibration, and 0 disables it. Two timers apply:
+
+* Step 1 fails when ack is still high in cycle s + ``ACK_TIMEOUT``.
+* While ``cal_req`` is high and the record is not full, the progress timer counts from the later of
+  the cycle in which ``cal_req`` rose and the cycle in which the last eligible word reached the
+  histograms. The calibration fails when the timer reaches ``ACK_TIMEOUT``. This bounds the wait
+  for ack after the request, every pause, and a ``cal_ack`` that toggles too fast to let any word
+  through the guard window.
+
+A calibration that fails either way ends with ACK_TIMEOUT, and ``cal_req`` falls in the next cycle.
+``cal_req`` is low in relative mode, while ``rst_n`` is low, and from the cycle after a calibration
+reset, and ``cal_ack`` is ignored outside absolute calibrations.
+
+The calibration sine must not be locked to the word rate, and the record should be taken in few
+windows of ``cal_ack``. A sine locked near a ratio of small integers, or cut into short windows,
+leaves the code density uneven and is caught only in part by TONE_LOCKED. The residual INL figure of
+*Ostrich-CAL verification* is measured with a continuous sine whose frequency in cycles per word is
+the fractional part of the golden ratio times a whole number, with each record taken in one window.
 
 Host access
 ===========
@@ -387,7 +406,9 @@ Histogram window
 The histogram window (byte addresses 0x4000 to 0x7FFC) holds bin b of the histogram chosen by
 ``HIST_SEL`` at 0x4000 + 4b. It is read-only. A read returns the bin including every increment
 accepted before the read's slot. During an accumulation the read takes the slot of the next cycle,
-and the word in that slot, if any, is not accepted. During a solve it takes one slot in every 16
+and the word in that slot, if any, is not accepted. Which word that is, is not specified beyond
+this: it is one of the words presented within the 24 cycles before the read completes, or none,
+and in absolute mode a word that was not eligible costs nothing. During a solve it takes one slot in every 16
 cycles. A read completes within 24 cycles of its access phase, unless it meets the init sweep or a
 histogram clear. A read that meets a clear waits for its end and completes within 2,072 cycles of
 its access phase.
@@ -424,6 +445,8 @@ Offset  Name               Access Reset      Fields
 0x054   LIM_CLAMP          RW     0x0004     [15:0] largest step down that is clamped, 12.4
 0x058   LIM_TAIL           RW     0x0040     [15:0] count left out at each end of the span,
                                              units of 2^-16 of N
+0x05C   LIM_END            RW     0x0140     [15:0] least count of each end bin in absolute
+                                             mode, units of 2^-16 of N
 0x060   CMD                W1     0          [0] ORDER_APPLY, [1] COMMIT, [2] REVERT, [3] CANCEL,
                                              [4] CLAIM, [5] RELEASE, [6] DISCARD, [7] CURVE_CLEAR,
                                              [11:8] LANE for COMMIT

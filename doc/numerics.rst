@@ -117,12 +117,20 @@ Absolute mode
 
 Absolute mode measures the target sub-ADC with the calibration sine, which slightly overdrives full
 scale, and takes its transition levels from the cumulative histogram by the sine code-density
-method. The endpoint gain and offset are removed, so level 1 lands on 0.5 LSB and level 4095 on
-4094.5 LSB. The same arithmetic applied to the reference histogram gives the common curve.
+method. Gain and offset are removed at the endpoints of the ensemble: the reference histogram's
+level 1 lands on 0.5 LSB and its level 4095 on 4094.5 LSB, and the target's levels are placed on
+the same scale. Every sub-ADC of a round is then corrected onto one scale, so their offsets and
+gains match, and the common curve, which the same arithmetic gives from the reference histogram,
+shares that scale with the absolute tables.
 
-The statistics pass and its checks are those of relative mode, with one addition to
-AMPLITUDE_LOW, which also applies when h_t(0) = 0 or h_t(4095) = 0. The sine must reach both
-end codes, or the endpoints are not defined.
+The statistics pass and its checks are those of relative mode, with two additions:
+
+* CLIPPING also applies when N > 0 and the reference's end levels are a unit or less apart,
+  D <= 2^20 below. About a third of the record or more then sits in each end code, which only hard
+  clipping gives, and the gain would overflow.
+* AMPLITUDE_LOW also applies when an end bin of either histogram is short,
+  h(e) * 2^16 < LIM_END * N for e = 0 or 4095 of the target or the reference. A sine that falls
+  short of full scale puts only noise into the end bins and leaves the endpoints undefined.
 
 Phase quotient
 --------------
@@ -132,7 +140,7 @@ For a histogram h with cumulative counts C and the accepted count N, and k = 1 t
     q(k) = floor(C(k-1) * 2^20 / N)                     (21 bits, 0 <= q(k) <= 2^20)
 
 N has 33 bits. When N = 2^32 the division is exact as q(k) = floor(C(k-1) / 2^12). q(k) = 2^20
-exactly when C(k-1) = N, which a reference histogram with h(4095) = 0 gives.
+exactly when C(k-1) = N.
 
 Cosine
 ------
@@ -148,30 +156,27 @@ u(k) = -cos(pi * q(k) / 2^20), signed with 20 fractional bits (22 bits)::
     c = Q(i) - floor(d * r / 2^9)                         (c = 0 when i = 1024)
     u = s * c
 
-The interpolation and its truncation cost under 0.001 LSB at full scale.
-
 Endpoint gain and offset
 ------------------------
 
-A prepass after the statistics pass computes, for the target and for the reference histogram::
+A prepass after the statistics pass computes the endpoints of the reference histogram::
 
-    u1 = u(1),  u2 = u(4095),  D = u2 - u1               (D <= 2^21)
+    u1 = u_r(1),  u2 = u_r(4095),  D = u2 - u1           (D <= 2^21)
 
-The calibration is refused with CLIPPING when D <= 2^20 for the target or for the reference. Such a
-D means that about a third of the record or more sits in each end code, which only hard clipping
-gives, and it would overflow the gain. This check comes after LOW_BIN_COUNT in the order of the
-checks, because it needs the statistics. Otherwise the gain is::
+and, unless CLIPPING applies, the gain::
 
     g = floor(2^40 / D)                                   (20 bits, 2^19 <= g < 2^20)
 
-which the divider forms with a dividend of 2^21 and the divisor D. The level above the lower
-endpoint, in units of 2^-10 LSB, is then::
+which the divider forms with a dividend of 2^21 and the divisor D. For the target histogram
+(u = u_t) in the table pass, and for the reference (u = u_r) in the curve pass, the level of
+transition k relative to the lower endpoint, in units of 2^-10 LSB, is::
 
-    v(k)  = u(k) - u1                                     (0 <= v(k) <= D, 22 bits)
-    Lf(k) = floor(2047 * v(k) * g / 2^29)                 (0 <= Lf(k) <= 4094 * 1024, 22 bits)
+    v(k)  = u(k) - u1                                     (signed, |v(k)| <= 2^21, 23 bits)
+    Lf(k) = floor(2047 * v(k) * g / 2^29)                 (signed, |Lf(k)| < 2^23, 24 bits)
 
-so that transition level k sits at 0.5 + Lf(k) / 1024 LSB. Lf(1) = 0. The product v * g has 42 bits
-and the product with 2047 has 53, and both are exact.
+with floor toward minus infinity, so that transition level k sits at 0.5 + Lf(k) / 1024 LSB. For the
+reference, Lf(1) = 0 and Lf(4095) <= 4094 * 1024. The product v * g has 43 bits and the product with
+2047 has 54, and both are exact.
 
 Table entries
 -------------
@@ -180,9 +185,9 @@ Code centres are the mean of their two levels, rounded to nearest at 12.4. The t
 no outer level, so they are given one of nominal width, Lf(0) = Lf(1) - 1024 and
 Lf(4096) = Lf(4095) + 1024. For k = 0 to 4095::
 
-    n(k) = floor((Lf(k) + Lf(k+1) + 1088) / 128)
+    n(k) = clamp(floor((Lf(k) + Lf(k+1) + 1088) / 128), 0, 65535)
 
-so that n(0) = 0 and n(4095) is near 65520. Every n(k) lies in 0 to 65535. The entries are
+For a target with the ensemble's endpoints, n(0) = 0 and n(4095) is near 65520. The entries are
 a(k) = n(k) for every code, with no carried-over entries, and then pass the monotonic clamp and the
 final checks above, with INL_LIMIT applied over the span k_lo to k_hi of the statistics pass. The
 levels never decrease with k, so an absolute result is never NON_MONOTONIC.
@@ -191,20 +196,21 @@ Common curve
 ------------
 
 An absolute calibration whose entries pass every check runs the curve pass before its commit is
-armed. The pass computes Lf_r(j) of the reference histogram with the reference's own u1, D and g,
-and writes::
+armed. The pass computes Lf(j) of the reference histogram and writes::
 
     T(0) = -16
-    T(j) = floor((Lf_r(j) + 16) / 32) + 16               (j = 1 to 4095)
+    T(j) = floor((Lf(j) + 16) / 32) + 16                 (j = 1 to 4095)
 
 T(j) then is transition level j in units of 1/32 LSB, rounded to nearest, and T(0) = T(1) - 32
-because Lf_r(1) = 0. ``STATUS.CURVE_VALID`` falls at the start of the pass and rises at its end, so
-a calibration reset in the pass leaves the identity curve in force.
+because Lf(1) = 0. ``STATUS.CURVE_VALID`` falls at the start of the pass and rises at its end. A
+curve pass that has started always runs to its end, a calibration reset included, so the curve is
+never left half written.
 
 Accuracy
 --------
 
 Only rounded centres leave the block, so the floating-point model is compared on centres. Rounding
-to nearest at 12.4 costs at most 1/32 LSB. The quotient's 20 bits cost at most 0.006 LSB, the
-cosine table and its interpolation under 0.002 LSB, and the gain's 20 bits at most 0.008 LSB at full
-scale, so the entries agree with the exact method within 1/16 LSB.
+to nearest at 12.4 costs at most 1/32 LSB. The arithmetic costs at most about 0.021 LSB at full
+scale: 0.006 for the quotient's 20 bits, 0.003 for the cosine table and its interpolation, 0.008
+for the gain's 20 bits and 0.004 for the endpoints. The entries therefore agree with the exact
+method within about 0.052 LSB, under the 1/16 LSB allowed.
