@@ -553,5 +553,6 @@ module ost_build
   end
 
   assign ctrl.busy = active;
+  assign ctrl.curve_done = 1'b0;
 
 endmodule

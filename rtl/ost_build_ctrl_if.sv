@@ -5,6 +5,9 @@ interface ost_build_ctrl_if #(
   localparam int unsigned TABLE_W = $clog2(LANES + 1);
 
   logic start;
+  // absolute mode: entries from levels, and the curve pass
+  ost_pkg::cal_mode_e mode;
+  logic curve_start;
   logic cal_reset;
   logic curve_clear;
   // the target's current table, read for the carried-over entries
@@ -14,15 +17,16 @@ interface ost_build_ctrl_if #(
 
   logic done;
   ost_pkg::result_e result;
+  logic curve_done;
   logic busy;
   logic curve_valid;
 
   modport seq(
-      output start, cal_reset, curve_clear, current_table, span_low, span_high,
-      input done, result, busy, curve_valid
+      output start, mode, curve_start, cal_reset, curve_clear, current_table, span_low, span_high,
+      input done, result, curve_done, busy, curve_valid
   );
   modport build(
-      input start, cal_reset, curve_clear, current_table, span_low, span_high,
-      output done, result, busy, curve_valid
+      input start, mode, curve_start, cal_reset, curve_clear, current_table, span_low, span_high,
+      output done, result, curve_done, busy, curve_valid
   );
 endinterface

@@ -18,6 +18,17 @@ package ost_pkg;
   localparam int unsigned APB_ADDR_W = 16;
   localparam int unsigned APB_DATA_W = 32;
 
+  // absolute mode arithmetic
+  localparam int unsigned UNIT_FRAC_W = 20;
+  localparam int unsigned COSINE_ENTRIES = 1024;
+  localparam int unsigned COSINE_W = 21;
+  localparam int unsigned COSINE_STEP_W = 11;
+  localparam int unsigned GAIN_W = 20;
+  localparam int unsigned LEVEL_W = 22;
+
+  // calibration sine handshake
+  localparam int unsigned ACK_GUARD = 16;
+
   // correction path
   localparam int unsigned WRITE_FENCE = 4;
   localparam int unsigned SOLVE_HOST_PERIOD = 16;

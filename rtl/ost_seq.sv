@@ -396,12 +396,15 @@ module ost_seq #(
   // solver and build control
   assign solve_ctrl.stats_start = step_q == STEP_STATS && pulse_q;
   assign solve_ctrl.match_start = step_q == STEP_SOLVE && pulse_q;
+  assign solve_ctrl.curve_start = 1'b0;
   assign solve_ctrl.cal_reset = command.cal_reset;
   assign solve_ctrl.mode = mode_q;
   assign solve_ctrl.accepted = hist_ctrl.accepted;
   assign solve_ctrl.overrange = hist_ctrl.overrange;
 
   assign build_ctrl.start = step_q == STEP_SOLVE && pulse_q;
+  assign build_ctrl.mode = mode_q;
+  assign build_ctrl.curve_start = 1'b0;
   assign build_ctrl.cal_reset = command.cal_reset;
   assign build_ctrl.current_table = current_table_q;
   assign build_ctrl.span_low = span_low_q;

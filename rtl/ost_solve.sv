@@ -605,6 +605,8 @@ module ost_solve
   );
 
   assign ctrl.match_done = match_done;
+  assign ctrl.curve_done = 1'b0;
+  assign match.level = '0;
   assign ctrl.busy = state != SOLVE_IDLE;
 
 endmodule
