@@ -24,7 +24,7 @@ package ost_pkg;
   localparam int unsigned COSINE_W = 21;
   localparam int unsigned COSINE_STEP_W = 11;
   localparam int unsigned GAIN_W = 20;
-  localparam int unsigned LEVEL_W = 22;
+  localparam int unsigned LEVEL_W = 24;
 
   // calibration sine handshake
   localparam int unsigned ACK_GUARD = 16;
@@ -131,6 +131,7 @@ package ost_pkg;
     logic [ENTRY_W-1:0] limit_inl;
     logic [ENTRY_W-1:0] limit_clamp;
     logic [LIMIT_W-1:0] limit_tail;
+    logic [LIMIT_W-1:0] limit_end;
   } cfg_t;
 
   // one-cycle host commands decoded by ost_regs
