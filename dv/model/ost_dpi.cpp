@@ -130,8 +130,10 @@ int model_pending() { return static_cast<int>(model.pending()); }
 long long model_oldest_cycle() { return model.oldest_cycle(); }
 long long model_word_count() { return static_cast<long long>(model.word_count()); }
 long long model_word_cycle(long long index) {
-  if (index < 0 || static_cast<uint64_t>(index) >= model.word_count()) return -1;
-  return model.history()[static_cast<size_t>(index)].cycle;
+  if (index < 0 || static_cast<uint64_t>(index) >= model.word_count() ||
+      static_cast<uint64_t>(index) < model.first_kept_word())
+    return -1;
+  return model.word_at(static_cast<uint64_t>(index)).cycle;
 }
 
 // tables, map and commit
@@ -182,6 +184,7 @@ void model_set_limit(int offset, int value) {
     case 0x050: limits.inl = v & 0xFFFF; break;
     case 0x054: limits.clamp = v & 0xFFFF; break;
     case 0x058: limits.tail = v & 0xFFFF; break;
+    case 0x05C: limits.end = v & 0xFFFF; break;
     default: break;
   }
 }
@@ -217,5 +220,60 @@ int model_inl_peak() {
   }
   return peak;
 }
+
+}  // extern "C"
+
+// absolute mode
+extern "C" {
+
+void plant_calibration_sine(int center_milli, int amplitude_milli, int golden_multiple) {
+  plant.set_calibration_sine(milli(center_milli), milli(amplitude_milli), golden_multiple,
+                             6.283185307179586 * setup_random.uniform());
+}
+void plant_select_calibration(int on) { plant.select_calibration(on != 0); }
+int plant_calibration_selected() { return plant.calibration_selected() ? 1 : 0; }
+void plant_gain(int lane, int gain_ppm) { plant.set_gain(lane, 1.0 + gain_ppm * 1e-6); }
+double plant_input_level(int lane, int k) { return plant.input_level(lane, k); }
+
+void model_ack_port(long long cycle, int level) { model.ack_port(cycle, level != 0); }
+int model_ack_level(long long cycle) { return model.ack_level(cycle) ? 1 : 0; }
+int model_ack_guard(long long cycle) { return model.ack_guard(cycle) ? 1 : 0; }
+
+int model_calibrate_absolute(long long record_index, int record_log2, int target, int seed,
+                             int claim_ok) {
+  return model.calibrate_absolute(static_cast<uint64_t>(record_index), record_log2, target,
+                                  static_cast<uint16_t>(seed), claim_ok != 0);
+}
+int model_accumulate_absolute(long long record_index, int record_log2, int target, int seed,
+                              long long stop_cycle) {
+  return model.accumulate_absolute(static_cast<uint64_t>(record_index), record_log2, target,
+                                   static_cast<uint16_t>(seed), stop_cycle)
+             ? 1
+             : 0;
+}
+long long model_progress_failure(long long request_cycle, int timeout, long long record_index,
+                                 int record_log2) {
+  return model.progress_failure(request_cycle, static_cast<uint32_t>(timeout),
+                                static_cast<uint64_t>(record_index), record_log2);
+}
+int model_statistics_absolute() { return model.statistics_absolute(); }
+int model_solve_loaded_absolute() { return model.solve_loaded_absolute(); }
+long long model_record_words() { return static_cast<long long>(model.record_words()); }
+long long model_last_eligible_cycle() { return model.last_eligible_cycle(); }
+long long model_eligible_cycle(int n) {
+  const auto& cycles = model.eligible_cycles();
+  return n >= 0 && static_cast<size_t>(n) < cycles.size() ? cycles[n] : -1;
+}
+int model_target_level(int k) { return model.target_level(k); }
+int model_reference_level(int k) { return model.reference_level(k); }
+int model_curve(int j) { return model.curve(j); }
+int model_curve_valid() { return model.curve_valid() ? 1 : 0; }
+int model_curve_clear(int running) { return model.command_curve_clear(running != 0); }
+void model_curve_pass() { model.curve_pass(); }
+void model_abort_build(int written) { model.abort_build(written != 0); }
+void model_forget_before(long long index) { model.forget_before(static_cast<uint64_t>(index)); }
+int model_new_entry(int code) { return model.new_entry(code); }
+long long model_endpoint_span() { return model.stats().d; }
+int model_gain() { return static_cast<int>(model.stats().gain); }
 
 }  // extern "C"

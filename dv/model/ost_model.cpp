@@ -1,6 +1,8 @@
 #include "ost_model.h"
 
 #include <algorithm>
+#include <climits>
+#include <cmath>
 
 namespace ost {
 
@@ -78,6 +80,9 @@ void Model::reset() {
   overrange_mode_ = 0;
   order_pending_ = false;
   history_.clear();
+  history_base_ = 0;
+  ack_edges_.clear();
+  ack_last_ = -1;
   queue_.clear();
   limits_ = Limits();
   curve_valid_ = false;
@@ -112,7 +117,7 @@ void Model::take(int64_t cycle, const std::array<uint16_t, kModelLanes>& raw_cod
   word.boundary = boundary;
   word.pulse_before = pulse_since_word_;
   pulse_since_word_ = false;
-  const uint64_t index = history_.size();
+  const uint64_t index = word_count();
   history_.push_back(word);
   queue_.push_back(index);
 
@@ -198,7 +203,7 @@ void Model::run_command(bool after_selection) {
 }
 
 int64_t Model::oldest_cycle() const {
-  return queue_.empty() ? -1 : history_[queue_.front()].cycle;
+  return queue_.empty() ? -1 : word_at(queue_.front()).cycle;
 }
 
 int Model::output(int64_t cycle, bool marker) {
@@ -206,7 +211,7 @@ int Model::output(int64_t cycle, bool marker) {
   if (queue_.empty()) return kOutputNoWord;
   const uint64_t index = queue_.front();
   queue_.pop_front();
-  const Word& word = history_[index];
+  const Word& word = word_at(index);
   out_latency_ = cycle - word.cycle;
   out_index_ = index;
 
@@ -332,13 +337,13 @@ void Model::set_hist(int select, int bin, uint32_t count) {
 
 bool Model::accumulate(uint64_t record_index, int record_log2, int target, uint16_t seed) {
   const uint64_t words = uint64_t{1} << record_log2;
-  if (record_index + words > history_.size()) return false;
+  if (record_index < history_base_ || record_index + words > word_count()) return false;
   hist_t_.fill(0);
   hist_r_.fill(0);
   stats_ = Stats();
   uint16_t state = seed;
   for (uint64_t n = 0; n < words; ++n) {
-    const Word& word = history_[record_index + n];
+    const Word& word = word_at(record_index + n);
     const int reference = state & (kModelLanes - 1);
     const int target_code = word.code[target];
     const int reference_code = word.code[reference];
@@ -354,7 +359,7 @@ bool Model::accumulate(uint64_t record_index, int record_log2, int target, uint1
   return true;
 }
 
-int Model::statistics() {
+int Model::statistics(bool absolute) {
   Stats& s = stats_;
   const uint64_t total = s.accepted;
   uint64_t cumulative_t = 0;
@@ -404,9 +409,12 @@ int Model::statistics() {
     }
   }
 
+  if (absolute) absolute_prepass();
   if ((s.overrange << 16) > uint64_t{limits_.clip} * total) return kResultClipping;
+  if (absolute && total > 0 && s.d <= (int64_t{1} << kFractionBits)) return kResultClipping;
   if (s.width_r < static_cast<int>(limits_.min_span) || s.first_t < 0 || s.k_lo > s.k_hi)
     return kResultAmplitudeLow;
+  if (absolute && s.end_short) return kResultAmplitudeLow;
   if ((s.dist << 16) > uint64_t{limits_.dist} * total) return kResultToneLocked;
   if (s.zero_in_span) return kResultMissingCode;
   if (s.low_in_span) return kResultLowBinCount;
@@ -527,6 +535,273 @@ void Model::arm_build(int target, int policy) {
   armed_.policy = policy;
   spare_state_ = kSpareArmed;
   spare_lane_ = target;
+}
+
+}  // namespace ost
+
+namespace ost {
+
+namespace {
+
+// floor of value / 2^shift for signed values
+int64_t floor_shift(int64_t value, int shift) {
+  const int64_t unit = int64_t{1} << shift;
+  return value >= 0 ? value >> shift : -((-value + unit - 1) >> shift);
+}
+
+constexpr int kQuarter = 1024;
+constexpr int kCosineStep = 9;
+
+const std::array<uint32_t, kQuarter + 1>& cosine_table() {
+  static const std::array<uint32_t, kQuarter + 1> table = [] {
+    std::array<uint32_t, kQuarter + 1> q{};
+    const long double pi = 3.14159265358979323846264338327950288L;
+    for (int i = 0; i < kQuarter; ++i)
+      q[i] = static_cast<uint32_t>(
+          std::floor(std::ldexp(std::cos(pi * i / 2048.0L), kFractionBits) + 0.5L));
+    q[kQuarter] = 0;
+    return q;
+  }();
+  return table;
+}
+
+}  // namespace
+
+uint32_t cosine_entry(int i) { return cosine_table()[i]; }
+
+uint32_t phase_quotient(uint64_t below, uint64_t total) {
+  if (total == 0) return 0;
+  return static_cast<uint32_t>((below << kFractionBits) / total);
+}
+
+int32_t unit_level(uint32_t q) {
+  const uint32_t half = 1u << (kFractionBits - 1);
+  const bool upper = q >= half;
+  const uint32_t p = upper ? (1u << kFractionBits) - q : q;
+  const int i = static_cast<int>(p >> kCosineStep);
+  const uint32_t r = p & ((1u << kCosineStep) - 1);
+  int64_t c = 0;
+  if (i < kQuarter) {
+    const int64_t step = int64_t{cosine_entry(i)} - cosine_entry(i + 1);
+    c = cosine_entry(i) - ((step * r) >> kCosineStep);
+  }
+  return static_cast<int32_t>(upper ? c : -c);
+}
+
+uint32_t endpoint_gain(int64_t d) {
+  if (d <= 0) return 0;
+  return static_cast<uint32_t>((int64_t{1} << 40) / d);
+}
+
+int32_t level_fraction(int64_t v, uint32_t gain) {
+  return static_cast<int32_t>(floor_shift(2047 * v * static_cast<int64_t>(gain), 29));
+}
+
+int32_t absolute_entry(int32_t lower, int32_t upper) {
+  const int64_t sum = int64_t{lower} + upper + 1088;
+  return static_cast<int32_t>(clamp64(floor_shift(sum, 7), 0, kEntryMax));
+}
+
+int32_t curve_level(int32_t level) {
+  return static_cast<int32_t>(floor_shift(int64_t{level} + 16, 5) + 16);
+}
+
+void Model::ack_port(int64_t cycle, bool level) {
+  if (ack_edges_.empty() || ack_edges_.back().second != level) ack_edges_.emplace_back(cycle, level);
+  ack_last_ = cycle;
+}
+
+bool Model::ack_level(int64_t cycle) const {
+  auto after = std::upper_bound(
+      ack_edges_.begin(), ack_edges_.end(), cycle,
+      [](int64_t value, const std::pair<int64_t, bool>& edge) { return value < edge.first; });
+  if (after == ack_edges_.begin()) return false;
+  return std::prev(after)->second;
+}
+
+// high at the port in every cycle from c-16 to c+16
+bool Model::ack_guard(int64_t cycle) const {
+  const int64_t first = cycle - kGuardCycles;
+  if (!ack_level(first)) return false;
+  auto after = std::upper_bound(
+      ack_edges_.begin(), ack_edges_.end(), first,
+      [](int64_t value, const std::pair<int64_t, bool>& edge) { return value < edge.first; });
+  return after == ack_edges_.end() || after->first > cycle + kGuardCycles;
+}
+
+// Words from RECORD_INDEX on, the LFSR stepping on every valid word and only eligible words
+// counted, until 2^L are eligible or a word would reach the histograms in stop_cycle or later.
+bool Model::accumulate_absolute(uint64_t record_index, int record_log2, int target, uint16_t seed,
+                                int64_t stop_cycle) {
+  const uint64_t words = uint64_t{1} << record_log2;
+  if (record_index < history_base_) return false;
+  hist_t_.fill(0);
+  hist_r_.fill(0);
+  stats_ = Stats();
+  eligible_cycles_.clear();
+  last_eligible_cycle_ = -1;
+  uint16_t state = seed;
+  uint64_t index = record_index;
+  while (stats_.eligible < words) {
+    if (index >= word_count()) return false;
+    const Word& word = word_at(index);
+    if (word.cycle + kHistogramDelay >= stop_cycle) break;
+    if (word.cycle + kGuardCycles > ack_last_) return false;
+    if (ack_guard(word.cycle)) {
+      const int reference = state & (kModelLanes - 1);
+      const int target_code = word.code[target];
+      const int reference_code = word.code[reference];
+      ++stats_.eligible;
+      last_eligible_cycle_ = word.cycle;
+      if (eligible_cycles_.size() < (size_t{1} << 22)) eligible_cycles_.push_back(word.cycle);
+      if (hist_t_[target_code] != kBinMax && hist_r_[reference_code] != kBinMax) {
+        ++hist_t_[target_code];
+        ++hist_r_[reference_code];
+        ++stats_.accepted;
+        if ((word.overrange >> target) & 1) ++stats_.overrange;
+      }
+    }
+    state = lfsr_next(state);
+    ++index;
+  }
+  record_words_ = index - record_index;
+  return true;
+}
+
+// The progress timer restarts at the request and at every eligible word's arrival in the
+// histograms. Gives the failing cycle, -1 when the record fills first, -2 when the words taken so
+// far cannot tell.
+int64_t Model::progress_failure(int64_t request_cycle, uint32_t timeout, uint64_t record_index,
+                                int record_log2) const {
+  if (timeout == 0) return -1;
+  const uint64_t words = uint64_t{1} << record_log2;
+  int64_t start = request_cycle;
+  uint64_t eligible = 0;
+  for (uint64_t index = record_index; index < word_count(); ++index) {
+    const Word& word = word_at(index);
+    if (word.cycle + kGuardCycles > ack_last_) break;
+    if (word.cycle + kHistogramDelay >= start + timeout) return start + timeout;
+    if (!ack_guard(word.cycle)) continue;
+    start = word.cycle + kHistogramDelay;
+    if (++eligible == words) return -1;
+  }
+  const int64_t horizon = std::min(ack_last_ - kGuardCycles,
+                                   word_count() > 0 ? word_at(word_count() - 1).cycle : -1);
+  return horizon + kHistogramDelay >= start + timeout ? start + timeout : -2;
+}
+
+void Model::absolute_prepass() {
+  Stats& s = stats_;
+  const uint64_t total = s.accepted;
+  uint64_t below_last = 0;
+  for (int k = 0; k < kEntries - 1; ++k) below_last += hist_r_[k];
+  s.u1 = unit_level(phase_quotient(hist_r_[0], total));
+  s.u2 = unit_level(phase_quotient(below_last, total));
+  s.d = s.u2 - s.u1;
+  s.gain = s.d > (int64_t{1} << kFractionBits) ? endpoint_gain(s.d) : 0;
+  s.end_short = false;
+  for (uint32_t bin : {hist_t_[0], hist_t_[kEntries - 1], hist_r_[0], hist_r_[kEntries - 1]})
+    if ((uint64_t{bin} << 16) < uint64_t{limits_.end} * total) s.end_short = true;
+}
+
+// Lf(0) to Lf(4096) of one histogram, on the reference's endpoints and gain
+void Model::absolute_levels(const std::array<uint32_t, kEntries>& hist,
+                            std::array<int32_t, kEntries + 1>& level) const {
+  const uint64_t total = stats_.accepted;
+  uint64_t below = 0;
+  for (int k = 1; k < kEntries; ++k) {
+    below += hist[k - 1];
+    const int64_t v = unit_level(phase_quotient(below, total)) - stats_.u1;
+    level[k] = level_fraction(v, stats_.gain);
+  }
+  level[0] = level[1] - 1024;
+  level[kEntries] = level[kEntries - 1] + 1024;
+}
+
+int Model::statistics_absolute() { return statistics(true); }
+
+int Model::build_absolute() {
+  absolute_levels(hist_t_, level_t_);
+  for (int k = 0; k < kEntries; ++k) new_entry_[k] = absolute_entry(level_t_[k], level_t_[k + 1]);
+
+  // monotonic clamp and final checks, as in relative mode
+  bool non_monotonic = false;
+  built_[0] = new_entry_[0];
+  for (int k = 1; k < kEntries; ++k) {
+    if (new_entry_[k] >= built_[k - 1]) {
+      built_[k] = new_entry_[k];
+    } else if (built_[k - 1] - new_entry_[k] <= static_cast<int32_t>(limits_.clamp)) {
+      built_[k] = built_[k - 1];
+    } else {
+      non_monotonic = true;
+      built_[k] = new_entry_[k];
+    }
+  }
+  if (non_monotonic) return kResultNonMonotonic;
+  for (int k = stats_.k_lo; k <= stats_.k_hi; ++k) {
+    const int64_t error = int64_t{built_[k]} - 16 * k;
+    if (error > limits_.inl || -error > limits_.inl) return kResultInlLimit;
+  }
+  return kResultOk;
+}
+
+void Model::curve_pass() {
+  absolute_levels(hist_r_, level_r_);
+  curve_.assign(kEntries, 0);
+  curve_[0] = -16;
+  for (int j = 1; j < kEntries; ++j) curve_[j] = curve_level(level_r_[j]);
+  curve_valid_ = true;
+}
+
+int Model::calibrate_absolute(uint64_t record_index, int record_log2, int target, uint16_t seed,
+                              bool claim_ok, bool curve_pass_too) {
+  if (!accumulate_absolute(record_index, record_log2, target, seed, INT64_MAX)) return -1;
+  int result = statistics(true);
+  if (result != kResultOk) return result;
+  if (!claim_ok) return kResultSpareBusy;
+  result = build_absolute();
+  if (result != kResultOk)
+    refuse_build();
+  else if (curve_pass_too)
+    curve_pass();
+  return result;
+}
+
+int Model::solve_loaded_absolute() {
+  int result = statistics(true);
+  if (result != kResultOk) return result;
+  result = build_absolute();
+  if (result != kResultOk)
+    refuse_build();
+  else
+    curve_pass();
+  return result;
+}
+
+int Model::command_curve_clear(bool running) {
+  if (running) return kCommandNotAllowed;
+  curve_valid_ = false;
+  return kCommandOk;
+}
+
+// A calibration reset after the claim frees the spare. Its content is the build's only when every
+// word was written.
+void Model::abort_build(bool written) {
+  if (written) {
+    refuse_build();
+    return;
+  }
+  spare_state_ = kSpareFree;
+}
+
+// Words before index are no longer needed once every one of them has left the output queue.
+void Model::forget_before(uint64_t index) {
+  if (!queue_.empty()) index = std::min(index, queue_.front());
+  index = std::min(index, word_count());
+  while (history_base_ < index) {
+    history_.pop_front();
+    ++history_base_;
+  }
 }
 
 }  // namespace ost

@@ -70,6 +70,7 @@ struct Limits {
   uint32_t inl = 0x0080;
   uint32_t clamp = 0x0004;
   uint32_t tail = 0x0040;
+  uint32_t end = 0x0140;
 };
 
 struct Stats {
@@ -83,6 +84,11 @@ struct Stats {
   uint64_t dist = 0;
   bool zero_in_span = false;
   bool low_in_span = false;
+
+  // absolute mode prepass
+  int64_t u1 = 0, u2 = 0, d = 0;
+  uint32_t gain = 0;
+  bool end_short = false;
 };
 
 struct Word {
@@ -112,6 +118,17 @@ uint32_t match_fraction(uint64_t num, uint64_t reference_bin);
 // n(k) from the matched bin and fraction, through the common curve
 int32_t curve_entry(const std::vector<int32_t>& curve, bool curve_valid, int j, uint32_t f);
 
+// absolute mode arithmetic, numerics section Absolute mode
+constexpr int kGuardCycles = 16;
+constexpr int kHistogramDelay = 18;
+uint32_t cosine_entry(int i);
+uint32_t phase_quotient(uint64_t below, uint64_t total);
+int32_t unit_level(uint32_t q);
+uint32_t endpoint_gain(int64_t d);
+int32_t level_fraction(int64_t v, uint32_t gain);
+int32_t absolute_entry(int32_t lower, int32_t upper);
+int32_t curve_level(int32_t level);
+
 class Model {
  public:
   Model();
@@ -140,8 +157,9 @@ class Model {
   uint64_t output_index() const { return out_index_; }
   size_t pending() const { return queue_.size(); }
   int64_t oldest_cycle() const;
-  uint64_t word_count() const { return history_.size(); }
-  const std::vector<Word>& history() const { return history_; }
+  uint64_t word_count() const { return history_base_ + history_.size(); }
+  const Word& word_at(uint64_t index) const { return history_[index - history_base_]; }
+  uint64_t first_kept_word() const { return history_base_; }
 
   // tables, map and commit
   uint16_t entry(int table, int code) const { return tables_[table][code]; }
@@ -170,7 +188,7 @@ class Model {
   // calibration
   Limits& limits() { return limits_; }
   bool accumulate(uint64_t record_index, int record_log2, int target, uint16_t seed);
-  int statistics();
+  int statistics(bool absolute = false);
   int build(int target);
   int calibrate(uint64_t record_index, int record_log2, int target, uint16_t seed, bool claim_ok);
   int solve_loaded(int target);
@@ -189,6 +207,34 @@ class Model {
     curve_valid_ = true;
   }
   void clear_curve() { curve_valid_ = false; }
+
+  // absolute mode: cal_ack at the port, the guard window, the record and the curve pass
+  void ack_port(int64_t cycle, bool level);
+  bool ack_level(int64_t cycle) const;
+  bool ack_guard(int64_t cycle) const;
+  int64_t ack_known() const { return ack_last_; }
+  bool accumulate_absolute(uint64_t record_index, int record_log2, int target, uint16_t seed,
+                           int64_t stop_cycle);
+  int64_t progress_failure(int64_t request_cycle, uint32_t timeout, uint64_t record_index,
+                           int record_log2) const;
+  int statistics_absolute();
+  int build_absolute();
+  void curve_pass();
+  int calibrate_absolute(uint64_t record_index, int record_log2, int target, uint16_t seed,
+                         bool claim_ok, bool curve_pass_too = true);
+  int solve_loaded_absolute();
+  int32_t target_level(int k) const { return level_t_[k]; }
+  int32_t reference_level(int k) const { return level_r_[k]; }
+  int32_t curve(int j) const {
+    return curve_valid_ ? curve_[j] : 32 * j - 16;
+  }
+  bool curve_valid() const { return curve_valid_; }
+  int command_curve_clear(bool running);
+  uint64_t record_words() const { return record_words_; }
+  int64_t last_eligible_cycle() const { return last_eligible_cycle_; }
+  const std::vector<int64_t>& eligible_cycles() const { return eligible_cycles_; }
+  void forget_before(uint64_t index);
+  void abort_build(bool written);
 
  private:
   struct Armed {
@@ -248,7 +294,7 @@ class Model {
   bool order_pending_ = false;
   int64_t order_cycle_ = 0;
 
-  std::vector<Word> history_;
+  std::deque<Word> history_;
   std::deque<uint64_t> queue_;
   std::array<int, kModelLanes> out_map_{};
   int out_map_generation_ = 0;
@@ -267,6 +313,19 @@ class Model {
   std::array<int32_t, kEntries> built_{};
   std::vector<int32_t> curve_;
   bool curve_valid_ = false;
+
+  // absolute mode
+  void absolute_prepass();
+  void absolute_levels(const std::array<uint32_t, kEntries>& hist,
+                       std::array<int32_t, kEntries + 1>& level) const;
+  std::vector<std::pair<int64_t, bool>> ack_edges_;
+  int64_t ack_last_ = -1;
+  uint64_t history_base_ = 0;
+  uint64_t record_words_ = 0;
+  int64_t last_eligible_cycle_ = -1;
+  std::vector<int64_t> eligible_cycles_;
+  std::array<int32_t, kEntries + 1> level_t_{};
+  std::array<int32_t, kEntries + 1> level_r_{};
 };
 
 }  // namespace ost

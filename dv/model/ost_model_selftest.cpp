@@ -1,3 +1,5 @@
+#include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 
@@ -442,6 +444,198 @@ void plant_cases() {
     }
 }
 
+void absolute_arithmetic_cases() {
+  CHECK_EQ(ost::cosine_entry(0), 1048576);
+  CHECK_EQ(ost::cosine_entry(1), 1048575);
+  CHECK_EQ(ost::cosine_entry(512), 741455);
+  CHECK_EQ(ost::cosine_entry(683), 523824);
+  CHECK_EQ(ost::cosine_entry(1023), 1608);
+  CHECK_EQ(ost::cosine_entry(1024), 0);
+
+  CHECK_EQ(ost::phase_quotient(0, 1000), 0);
+  CHECK_EQ(ost::phase_quotient(1000, 1000), 1048576);
+  CHECK_EQ(ost::phase_quotient(1, 3), 349525);
+  CHECK_EQ(ost::phase_quotient(0xFFFFFFFFull, 0x100000000ull), 1048575);
+
+  CHECK_EQ(ost::unit_level(0), -1048576);
+  CHECK_EQ(ost::unit_level(1048576), 1048576);
+  CHECK_EQ(ost::unit_level(524288), 0);
+  CHECK_EQ(ost::unit_level(1000), -1048572);
+  CHECK_EQ(ost::unit_level(700000), 526869);
+
+  CHECK_EQ(ost::endpoint_gain(1 << 21), 524288);
+  CHECK_EQ(ost::endpoint_gain((1 << 21) - 1), 524288);
+  CHECK_EQ(ost::endpoint_gain((1 << 20) + 1), 1048575);
+
+  CHECK_EQ(ost::level_fraction(1 << 21, 524288), 4094 * 1024);
+  CHECK_EQ(ost::level_fraction(1, 524288), 1);
+  CHECK_EQ(ost::level_fraction(-1, 524288), -2);
+  CHECK_EQ(ost::level_fraction(0, 524288), 0);
+
+  CHECK_EQ(ost::absolute_entry(-1024, 0), 0);
+  CHECK_EQ(ost::absolute_entry(0, 1024), 16);
+  CHECK_EQ(ost::absolute_entry(1023, 2048), 32);
+  CHECK_EQ(ost::absolute_entry(-2000, -1900), 0);
+  CHECK_EQ(ost::absolute_entry(5000000, 5000000), 65535);
+
+  CHECK_EQ(ost::curve_level(0), 16);
+  CHECK_EQ(ost::curve_level(1024), 48);
+  CHECK_EQ(ost::curve_level(-17), 15);
+  CHECK_EQ(ost::curve_level(-16), 16);
+}
+
+// code density of a noiseless sine through levels k - 0.5 + offset, rounded on the cumulative
+void sine_hist(ost::Model& model, int select, double offset, double amplitude, uint64_t total) {
+  auto below = [&](double level) {
+    const double x = std::clamp((level - 2047.5) / amplitude, -1.0, 1.0);
+    return static_cast<uint64_t>(std::llround(total * (0.5 + std::asin(x) / M_PI)));
+  };
+  uint64_t previous = 0;
+  for (int k = 0; k < ost::kEntries; ++k) {
+    const uint64_t through = k < ost::kEntries - 1 ? below(k + 0.5 + offset) : total;
+    model.set_hist(select, k, static_cast<uint32_t>(through - previous));
+    previous = through;
+  }
+}
+
+void absolute_build_cases() {
+  ost::Model model;
+  model.limits().clip = 0xFFFF;
+
+  // a sine 1% over full scale through ideal levels gives the identity within one step
+  const uint64_t total = uint64_t{1} << 30;
+  sine_hist(model, 0, 0.0, 2068.0, total);
+  sine_hist(model, 1, 0.0, 2068.0, total);
+  model.set_counts(total, 0);
+  CHECK_EQ(model.statistics(true), ost::kResultOk);
+  CHECK_EQ(model.stats().u1 < -1000000, true);
+  CHECK_EQ(model.build_absolute(), ost::kResultOk);
+  CHECK_EQ(model.target_level(1), 0);
+  CHECK_EQ(std::abs(model.target_level(4095) - 4094 * 1024) <= 8, true);
+  CHECK_EQ(std::abs(model.target_level(2048) - 2047 * 1024) <= 8, true);
+  int worst = 0;
+  for (int k = 0; k < ost::kEntries; ++k)
+    worst = std::max(worst, std::abs(model.built_entry(k) - 16 * k));
+  CHECK_EQ(worst <= 1, true);
+  model.curve_pass();
+  CHECK_EQ(model.curve(0), -16);
+  CHECK_EQ(model.curve(1), 16);
+  CHECK_EQ(model.curve(2048) - (32 * 2048 - 16), 0);
+  CHECK_EQ(model.curve_valid(), true);
+
+  // a target 2 LSB above the ensemble lands 2 LSB up on the ensemble's scale
+  sine_hist(model, 0, 2.0, 2068.0, total);
+  CHECK_EQ(model.statistics(true), ost::kResultOk);
+  CHECK_EQ(model.build_absolute(), ost::kResultOk);
+  for (int code : {100, 1000, 2047, 3000, 4000})
+    CHECK_EQ(std::abs(model.built_entry(code) - 16 * (code + 2)) <= 1, true);
+  CHECK_EQ(model.built_entry(4095), 65535);
+
+  // end bins below LIM_END of the record
+  sine_hist(model, 0, 0.0, 2052.0, total);
+  sine_hist(model, 1, 0.0, 2052.0, total);
+  model.limits().end = 0x0140;
+  CHECK_EQ(model.statistics(true), ost::kResultOk);
+  model.limits().end = 0x0800;
+  CHECK_EQ(model.statistics(true), ost::kResultAmplitudeLow);
+  CHECK_EQ(model.statistics(false), ost::kResultOk);
+  model.limits().end = 0x0140;
+
+  // hard clipping: a third of the record in each end bin
+  clear_hist(model);
+  model.set_hist(0, 0, 3000);
+  model.set_hist(1, 0, 3000);
+  fill(model, 0, 1, 3000, 1);
+  fill(model, 1, 1, 3000, 1);
+  model.set_hist(0, 4095, 3000);
+  model.set_hist(1, 4095, 3000);
+  model.set_counts(9000, 0);
+  model.limits().min_bin = 1;
+  CHECK_EQ(model.statistics(true), ost::kResultClipping);
+  CHECK_EQ(model.stats().d <= (1 << 20), true);
+  model.set_hist(0, 0, 1500);
+  model.set_hist(1, 0, 1500);
+  model.set_hist(0, 4095, 1500);
+  model.set_hist(1, 4095, 1500);
+  model.set_counts(6000, 0);
+  CHECK_EQ(model.statistics(true) != ost::kResultClipping, true);
+  CHECK_EQ(model.stats().d > (1 << 20), true);
+
+  // a curve from a reference 2 LSB low carries relative matches 2 LSB down
+  sine_hist(model, 0, 0.0, 2068.0, total);
+  sine_hist(model, 1, -2.0, 2068.0, total);
+  model.set_counts(total, 0);
+  CHECK_EQ(model.statistics(true), ost::kResultOk);
+  model.curve_pass();
+  CHECK_EQ(std::abs(model.curve(1000) - (32 * 1000 - 16)) <= 1, true);
+  CHECK_EQ(model.command_curve_clear(true), ost::kCommandNotAllowed);
+  CHECK_EQ(model.curve_valid(), true);
+  CHECK_EQ(model.command_curve_clear(false), ost::kCommandOk);
+  CHECK_EQ(model.curve_valid(), false);
+  CHECK_EQ(model.curve(1000), 32 * 1000 - 16);
+}
+
+// guard window, LFSR on every valid word and the progress timer
+void handshake_cases() {
+  ost::Model model;
+  std::array<uint16_t, ost::kModelLanes> codes{};
+  for (int lane = 0; lane < ost::kModelLanes; ++lane) codes[lane] = 1000 + lane;
+  for (int cycle = 0; cycle < 200; ++cycle) {
+    model.take(cycle, codes, 0, false);
+    model.ack_port(cycle, cycle >= 50 && cycle <= 150);
+  }
+  CHECK_EQ(model.ack_guard(65), false);
+  CHECK_EQ(model.ack_guard(66), true);
+  CHECK_EQ(model.ack_guard(134), true);
+  CHECK_EQ(model.ack_guard(135), false);
+  CHECK_EQ(model.accumulate_absolute(60, 6, 3, 0xACE1, INT64_MAX), true);
+  CHECK_EQ(model.stats().eligible, 64);
+  CHECK_EQ(model.record_words(), 70);
+  CHECK_EQ(model.last_eligible_cycle(), 129);
+  CHECK_EQ(model.hist_bin(0, 1003), 64);
+  CHECK_EQ(model.accumulate_absolute(60, 7, 3, 0xACE1, INT64_MAX), false);
+  CHECK_EQ(model.accumulate_absolute(60, 0, 3, 0xACE1, INT64_MAX), true);
+  CHECK_EQ(model.hist_bin(1, 1009), 1);
+  CHECK_EQ(model.progress_failure(10, 100, 60, 6), -1);
+  CHECK_EQ(model.progress_failure(10, 74, 60, 6), 84);
+  CHECK_EQ(model.progress_failure(10, 75, 60, 6), -1);
+  CHECK_EQ(model.progress_failure(10, 0, 60, 6), -1);
+
+  // a one-cycle glitch costs the 33 words around it
+  ost::Model glitch;
+  for (int cycle = 0; cycle < 200; ++cycle) {
+    glitch.take(cycle, codes, 0, false);
+    glitch.ack_port(cycle, cycle >= 50 && cycle <= 150 && cycle != 100);
+  }
+  CHECK_EQ(glitch.accumulate_absolute(60, 5, 3, 0xACE1, INT64_MAX), true);
+  CHECK_EQ(glitch.record_words(), 71);
+  CHECK_EQ(glitch.last_eligible_cycle(), 130);
+  CHECK_EQ(glitch.accumulate_absolute(60, 6, 3, 0xACE1, INT64_MAX), false);
+  CHECK_EQ(glitch.progress_failure(10, 30, 60, 6), 40);
+  CHECK_EQ(glitch.progress_failure(60, 30, 60, 6), 131);
+  CHECK_EQ(glitch.progress_failure(60, 40, 60, 6), 192);
+  CHECK_EQ(glitch.accumulate_absolute(60, 6, 3, 0xACE1, 131), true);
+  CHECK_EQ(glitch.stats().eligible, 18);
+}
+
+void absolute_plant_cases() {
+  ost::Plant plant;
+  plant.reset(5);
+  plant.set_calibration_sine(2047.5, 2068.0, 1000, 0.0);
+  CHECK_EQ(std::llround(plant.calibration_frequency() * 16e9), 33988750);
+  plant.set_offset(3, 2.0);
+  plant.set_gain(3, 1.001);
+  CHECK_EQ(std::llround(plant.input_level(3, 1) * 1e6), std::llround((-1.5 - 2047.5) / 1.001 * 1e6 + 2047.5e6));
+  plant.select_calibration(true);
+  int overranges = 0;
+  for (int word = 0; word < 4096; ++word) {
+    plant.step();
+    overranges += plant.overrange(0);
+  }
+  // about 8.8% of a sine 1% over full scale lies outside it
+  CHECK_EQ(overranges > 300 && overranges < 420, true);
+}
+
 }  // namespace
 
 int main() {
@@ -453,6 +647,10 @@ int main() {
   clamp_cases();
   path_cases();
   plant_cases();
+  absolute_arithmetic_cases();
+  absolute_build_cases();
+  handshake_cases();
+  absolute_plant_cases();
   if (failures) {
     std::printf("model self-test FAIL (%d)\n", failures);
     return EXIT_FAILURE;

@@ -40,6 +40,8 @@ void Plant::reset(uint64_t seed) {
   for (int lane = 0; lane < kLanes; ++lane) set_ideal(lane);
   signal_ = Signal();
   noise_rms_ = 0.0;
+  calibration_ = Signal();
+  calibration_on_ = false;
   word_ = 0;
   code_.fill(0);
   overrange_.fill(false);
@@ -104,6 +106,10 @@ void Plant::convert(int lane, double value, int& code, bool& overrange) {
 
 double Plant::analog(int lane) {
   const double t = static_cast<double>(word_ * kLanes + lane);
+  if (calibration_on_)
+    return calibration_.center + calibration_.amplitude *
+                                     std::sin(2.0 * M_PI * calibration_.frequency * t +
+                                              calibration_.phase);
   switch (signal_.kind) {
     case kSignalUniform:
       return signal_.low + (signal_.high - signal_.low) * random_.uniform();
@@ -123,7 +129,13 @@ double Plant::analog(int lane) {
 
 void Plant::step() {
   for (int lane = 0; lane < kLanes; ++lane) {
-    if (signal_.kind == kSignalConstant) {
+    if (calibration_on_) {
+      int code = 0;
+      bool overrange = false;
+      convert(lane, analog(lane), code, overrange);
+      code_[lane] = code;
+      overrange_[lane] = overrange;
+    } else if (signal_.kind == kSignalConstant) {
       code_[lane] = signal_.constant;
       overrange_[lane] = false;
     } else if (signal_.kind == kSignalRawCodes) {
@@ -138,6 +150,25 @@ void Plant::step() {
     }
   }
   ++word_;
+}
+
+// The frequency is the fractional part of m times the golden ratio in cycles per word, so no lane
+// sees the sine locked to its own sample rate.
+void Plant::set_calibration_sine(double center, double amplitude, int golden_multiple,
+                                 double phase) {
+  const double golden = (1.0 + std::sqrt(5.0)) / 2.0;
+  const double per_word = golden * golden_multiple - std::floor(golden * golden_multiple);
+  calibration_ = Signal();
+  calibration_.kind = kSignalSine;
+  calibration_.center = center;
+  calibration_.amplitude = amplitude;
+  calibration_.frequency = per_word / kLanes;
+  calibration_.phase = phase;
+}
+
+double Plant::input_level(int lane, int k) const {
+  const SubAdc& adc = adc_[lane];
+  return (adc.level[k] - adc.offset - 2047.5) / adc.gain + 2047.5;
 }
 
 }  // namespace ost

@@ -80,6 +80,15 @@ class Plant {
   int code(int lane) const { return code_[lane]; }
   int overrange(int lane) const { return overrange_[lane] ? 1 : 0; }
 
+  // calibration sine and the front end's switch between it and the user signal
+  void set_calibration_sine(double center, double amplitude, int golden_multiple, double phase);
+  void select_calibration(bool on) { calibration_on_ = on; }
+  bool calibration_selected() const { return calibration_on_; }
+  double calibration_frequency() const { return calibration_.frequency; }
+
+  // lower transition of code k of one sub-ADC at the plant's input, gain and offset included
+  double input_level(int lane, int k) const;
+
  private:
   double analog(int lane);
   void finish_levels(int lane, const std::vector<double>& inl);
@@ -91,6 +100,8 @@ class Plant {
   uint64_t word_ = 0;
   std::array<int, kLanes> code_{};
   std::array<bool, kLanes> overrange_{};
+  Signal calibration_;
+  bool calibration_on_ = false;
 };
 
 }  // namespace ost
