@@ -1,5 +1,8 @@
 #include <algorithm>
 #include <array>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
 #include <cstdint>
 
 #include "ost_model.h"
@@ -230,6 +233,12 @@ void plant_calibration_sine(int center_milli, int amplitude_milli, int golden_mu
   plant.set_calibration_sine(milli(center_milli), milli(amplitude_milli), golden_multiple,
                              6.283185307179586 * setup_random.uniform());
 }
+// a tone of whole cycles per word plus a drift given in cycles per 2^30 words
+void plant_calibration_tone(int center_milli, int amplitude_milli, int whole, int drift) {
+  plant.set_calibration_tone(milli(center_milli), milli(amplitude_milli),
+                             whole + std::ldexp(static_cast<double>(drift), -30),
+                             6.283185307179586 * setup_random.uniform());
+}
 void plant_select_calibration(int on) { plant.select_calibration(on != 0); }
 int plant_calibration_selected() { return plant.calibration_selected() ? 1 : 0; }
 void plant_gain(int lane, int gain_ppm) { plant.set_gain(lane, 1.0 + gain_ppm * 1e-6); }
@@ -240,9 +249,9 @@ int model_ack_level(long long cycle) { return model.ack_level(cycle) ? 1 : 0; }
 int model_ack_guard(long long cycle) { return model.ack_guard(cycle) ? 1 : 0; }
 
 int model_calibrate_absolute(long long record_index, int record_log2, int target, int seed,
-                             int claim_ok) {
+                             int claim_ok, int curve_pass) {
   return model.calibrate_absolute(static_cast<uint64_t>(record_index), record_log2, target,
-                                  static_cast<uint16_t>(seed), claim_ok != 0);
+                                  static_cast<uint16_t>(seed), claim_ok != 0, curve_pass != 0);
 }
 int model_accumulate_absolute(long long record_index, int record_log2, int target, int seed,
                               long long stop_cycle) {
@@ -273,6 +282,12 @@ void model_curve_pass() { model.curve_pass(); }
 void model_abort_build(int written) { model.abort_build(written != 0); }
 void model_forget_before(long long index) { model.forget_before(static_cast<uint64_t>(index)); }
 int model_new_entry(int code) { return model.new_entry(code); }
+// a script run from the testbench, its output in the simulation log
+int run_command(const char* command) {
+  std::fflush(stdout);
+  const int status = std::system(command);
+  return status == 0 ? 0 : (status < 0 ? -1 : (status >> 8) | 1);
+}
 long long model_endpoint_span() { return model.stats().d; }
 int model_gain() { return static_cast<int>(model.stats().gain); }
 

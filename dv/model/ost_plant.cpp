@@ -166,6 +166,16 @@ void Plant::set_calibration_sine(double center, double amplitude, int golden_mul
   calibration_.phase = phase;
 }
 
+void Plant::set_calibration_tone(double center, double amplitude, double per_word,
+                                 double phase) {
+  calibration_ = Signal();
+  calibration_.kind = kSignalSine;
+  calibration_.center = center;
+  calibration_.amplitude = amplitude;
+  calibration_.frequency = per_word / kLanes;
+  calibration_.phase = phase;
+}
+
 double Plant::input_level(int lane, int k) const {
   const SubAdc& adc = adc_[lane];
   return (adc.level[k] - adc.offset - 2047.5) / adc.gain + 2047.5;

@@ -82,6 +82,7 @@ class Plant {
 
   // calibration sine and the front end's switch between it and the user signal
   void set_calibration_sine(double center, double amplitude, int golden_multiple, double phase);
+  void set_calibration_tone(double center, double amplitude, double per_word, double phase);
   void select_calibration(bool on) { calibration_on_ = on; }
   bool calibration_selected() const { return calibration_on_; }
   double calibration_frequency() const { return calibration_.frequency; }

@@ -96,6 +96,17 @@ module ost_tb;
   logic [LANES*ENTRY_W-1:0] last_tdata;
   logic [USER_W-1:0] last_tuser;
 
+  // calibration front end
+  logic responder_ack;
+  ost_cal_responder u_responder (
+      .clk    (clk),
+      .cycle  (cycle),
+      .cal_req(cal_req),
+      .cal_ack(cal_ack),
+      .ack    (responder_ack)
+  );
+  always @(responder_ack) if (u_responder.enabled) cal_ack = responder_ack;
+
   function automatic void fail(input string message);
     errors++;
     if (errors <= MESSAGE_LIMIT) $display("ERROR cycle %0d: %s", cycle, message);
@@ -691,6 +702,7 @@ module ost_tb;
   endtask
 
   `include "ost_tb_tests.svh"
+  `include "ost_tb_abs_tests.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "identity";
@@ -734,7 +746,8 @@ module ost_tb;
 
     // rst_n is low from the start, so the random start state only meets the reset
     block_reset(4);
-    run_test();
+    if (absolute_test(test_name)) run_absolute_test();
+    else run_test();
     finish_test();
   end
 

@@ -1,0 +1,744 @@
+// absolute mode
+import "DPI-C" function void plant_calibration_sine(
+  input int center_milli,
+  input int amplitude_milli,
+  input int golden_multiple
+);
+import "DPI-C" function void plant_calibration_tone(
+  input int center_milli,
+  input int amplitude_milli,
+  input int whole,
+  input int drift
+);
+import "DPI-C" function void plant_gain(
+  input int lane,
+  input int gain_ppm
+);
+import "DPI-C" function real plant_input_level(
+  input int lane,
+  input int k
+);
+import "DPI-C" function int model_ack_level(input longint cycle);
+import "DPI-C" function int model_calibrate_absolute(
+  input longint record_index,
+  input int record_log2,
+  input int target,
+  input int seed,
+  input int claim_ok,
+  input int curve_pass
+);
+import "DPI-C" function int model_accumulate_absolute(
+  input longint record_index,
+  input int record_log2,
+  input int target,
+  input int seed,
+  input longint stop_cycle
+);
+import "DPI-C" function longint model_progress_failure(
+  input longint request_cycle,
+  input int timeout,
+  input longint record_index,
+  input int record_log2
+);
+import "DPI-C" function int model_solve_loaded_absolute();
+import "DPI-C" function longint model_record_words();
+import "DPI-C" function longint model_last_eligible_cycle();
+import "DPI-C" function longint model_eligible_cycle(input int n);
+import "DPI-C" function int model_curve_valid();
+import "DPI-C" function int model_curve_clear(input int running);
+import "DPI-C" function void model_abort_build(input int written);
+import "DPI-C" function void model_forget_before(input longint index);
+import "DPI-C" function longint model_endpoint_span();
+import "DPI-C" function int model_gain();
+import "DPI-C" function int run_command(input string command);
+
+localparam logic [15:0] REG_LIM_END = 16'h005C;
+localparam int unsigned STATUS_CURVE_VALID = 29;
+localparam int ABS_LIM_CLIP = 'h3000;
+localparam int ABS_LIM_INL = 'h100;
+localparam int ABS_TIMEOUT = 200_000;
+localparam int OVERDRIVE_MILLI = 2_068_000;
+localparam longint CAL_REQ_FALL_BOUND = 32;
+localparam longint SOLVE_BUDGET = 16_384;
+
+int abs_timeout;
+longint abs_record_index;
+longint abs_irq_rise;
+bit abs_irq_seen;
+int abs_saved_entries[4096];
+
+always @(posedge clk) begin
+  if (irq && !abs_irq_seen) begin
+    abs_irq_seen = 1'b1;
+    abs_irq_rise = cycle;
+  end
+end
+
+// front end that answers every request with the sine in one window
+task automatic responder_on();
+  u_responder.defaults();
+  u_responder.enabled = 1'b1;
+  u_responder.ack = 1'b0;
+  cal_ack = 1'b0;
+endtask
+
+// every sub-ADC with its own bow and steps, offset and gain, and a sine 1% over full scale
+task automatic abs_plant(input int peak_milli, input int offset_milli, input int gain_ppm,
+                         input int noise_milli);
+  for (int lane = 0; lane < LANES; lane++) begin
+    plant_random_inl(lane, peak_milli, 1);
+    if (offset_milli > 0) plant_offset(lane, setup_draw(2 * offset_milli + 1) - offset_milli);
+    if (gain_ppm > 0) plant_gain(lane, setup_draw(2 * gain_ppm + 1) - gain_ppm);
+  end
+  plant_noise(noise_milli);
+  plant_uniform(300_000, 3_800_000);
+  plant_calibration_sine(2_047_500, OVERDRIVE_MILLI, 1000 + setup_draw(1000));
+endtask
+
+task automatic abs_limits();
+  set_limit(REG_LIM_CLIP, ABS_LIM_CLIP);
+  set_limit(REG_LIM_INL, ABS_LIM_INL);
+  set_limit(REG_LIM_END, 'h140);
+endtask
+
+task automatic start_absolute(input logic [15:0] mask, input int record_log2, input int lfsr_seed,
+                              input int policy, input int timeout);
+  reg_write(REG_RECORD_LOG2, record_log2);
+  reg_write(REG_LFSR_SEED, lfsr_seed);
+  reg_write(REG_LANE_MASK, 32'(mask));
+  reg_write(REG_ACK_TIMEOUT, timeout);
+  reg_write(REG_CTRL, (1 << CTRL_START) | (1 << CTRL_MODE) | (policy << CTRL_COMMIT_POLICY));
+  start_cycle = last_access_cycle + 1;
+  commit_policy = policy;
+  abs_timeout = timeout;
+endtask
+
+// cal_req falls within 32 cycles of the record's last eligible word
+task automatic check_request_fall(input string name);
+  longint last;
+  last = model_last_eligible_cycle();
+  repeat (CAL_REQ_FALL_BOUND + 8) @(posedge clk);
+  if (u_responder.request_fall < u_responder.request_rise)
+    fail($sformatf("%s: cal_req still high %0d cycles after the last eligible word", name,
+                   cycle - last));
+  else if (u_responder.request_fall - last > CAL_REQ_FALL_BOUND || u_responder.request_fall <= last)
+    fail($sformatf("%s: cal_req fell in cycle %0d, last eligible word in cycle %0d", name,
+                   u_responder.request_fall, last));
+endtask
+
+// after the record closes the model predicts the result, and the table when it is accepted
+task automatic predict_absolute(input int lane, input int record_log2, input int lfsr_seed,
+                                input bit curve_pass, output int result);
+  logic [31:0] status;
+  longint failure;
+  wait_record_closed(status);
+  read_wide(REG_RECORD_INDEX_LO, abs_record_index);
+  result = model_calibrate_absolute(abs_record_index, record_log2, lane, lfsr_seed,
+                                    int'(!claim_blocked), int'(curve_pass));
+  if (result < 0) begin
+    fail($sformatf("RECORD_INDEX %0d: record not complete in the taken words", abs_record_index));
+    result = int'(RESULT_OK);
+    return;
+  end
+  failure = model_progress_failure(u_responder.request_rise, abs_timeout, abs_record_index,
+                                   record_log2);
+  if (failure != -1)
+    fail($sformatf("the model's progress timer fails in cycle %0d but the record closed", failure));
+  if (result == int'(RESULT_OK) && curve_pass) model_arm_build(lane, commit_policy);
+  note($sformatf(
+       "lane %0d record at word %0d, %0d words for 2^%0d eligible, D %0d, g %0d, result %0d",
+       lane,
+       abs_record_index,
+       model_record_words(),
+       record_log2,
+       model_endpoint_span(),
+       model_gain(),
+       result
+       ));
+  check_request_fall($sformatf("lane %0d", lane));
+endtask
+
+task automatic check_curve_valid(input string name);
+  logic [31:0] status;
+  reg_read(REG_STATUS, status);
+  if (int'(status[STATUS_CURVE_VALID]) != model_curve_valid())
+    fail($sformatf("%s: CURVE_VALID %0d, expected %0d", name, status[STATUS_CURVE_VALID],
+                   model_curve_valid()));
+endtask
+
+task automatic check_live_tables();
+  check_map();
+  for (int lane = 0; lane < LANES; lane++) check_table(model_map(lane), 1);
+endtask
+
+task automatic calibrate_absolute(input int lane, input int record_log2, output int result);
+  int lfsr_seed;
+  int commits;
+  lfsr_seed = random_seed();
+  commits = model_commits();
+  start_absolute(16'(1 << lane), record_log2, lfsr_seed, 0, ABS_TIMEOUT);
+  predict_absolute(lane, record_log2, lfsr_seed, 1'b1, result);
+  check_calibration(lane, result, commits);
+  check_curve_valid($sformatf("lane %0d", lane));
+endtask
+
+// a refusal leaves the map, every live table and the curve as they were
+task automatic abs_refusal(input int lane, input int record_log2, input int expected,
+                           input string name);
+  int result;
+  calibrate_absolute(lane, record_log2, result);
+  if (result != expected)
+    fail($sformatf("%s: the model gave result %0d, not %0d", name, result, expected));
+  note($sformatf("%s: result %0d", name, result));
+  check_live_tables();
+endtask
+
+task automatic check_histograms(input string name);
+  logic [31:0] data;
+  bit error;
+  int mismatches;
+  mismatches = 0;
+  for (int select = 0; select < 2; select++) begin
+    reg_write(REG_HIST_SEL, select);
+    for (int bin = 0; bin < 4096; bin++) begin
+      apb_transfer(1'b0, HIST_WINDOW + 16'(4 * bin), '0, 4'h0, 1'b0, data, error);
+      if (error || data !== 32'(model_hist_bin(select, bin))) begin
+        mismatches++;
+        if (mismatches <= 6)
+          fail($sformatf("%s: histogram %0d bin %0d holds %0d, expected %0d", name, select, bin,
+                         data, model_hist_bin(select, bin)));
+      end
+    end
+  end
+  if (mismatches > 6) fail($sformatf("%s: %0d bins differ", name, mismatches));
+endtask
+
+task automatic check_counts(input string name);
+  longint count;
+  read_wide(REG_ACCEPTED_LO, count);
+  if (count != model_accepted())
+    fail($sformatf("%s: ACCEPTED %0d, model %0d", name, count, model_accepted()));
+  read_wide(REG_ELIGIBLE_LO, count);
+  if (count != model_eligible())
+    fail($sformatf("%s: ELIGIBLE %0d, model %0d", name, count, model_eligible()));
+endtask
+
+// one absolute calibration of one sub-ADC from the registers
+task automatic test_abs_one_lane();
+  int lane;
+  int result;
+  abs_plant(3000, 2000, 1000, 500);
+  abs_limits();
+  responder_on();
+  wait_init_done();
+  check_curve_valid("after reset");
+  lane = setup_draw(LANES);
+  calibrate_absolute(lane, 16, result);
+  if (result != int'(RESULT_OK)) fail($sformatf("the model refused with %0d", result));
+  check_histograms("one lane");
+  wait_cycles(2000);
+endtask
+
+// curve pass, CURVE_VALID and CURVE_CLEAR, then a relative calibration on the written curve. Sub-ADC
+// 0 sits 2 LSB above the others, and its relative table must stay on the absolute one.
+task automatic test_abs_curve();
+  int result;
+  int lfsr_seed;
+  int difference;
+  longint sum;
+  longint square;
+  longint command_cycle;
+  logic [31:0] status;
+  bit seen_curve;
+  int commits;
+  abs_plant(1000, 0, 0, 500);
+  plant_offset(0, 2000);
+  plant_sine(2_047_500, 1_900_000, 38_627);
+  abs_limits();
+  responder_on();
+  wait_init_done();
+
+  lfsr_seed = random_seed();
+  commits = model_commits();
+  start_absolute(16'h0001, 17, lfsr_seed, 0, ABS_TIMEOUT);
+  predict_absolute(0, 17, lfsr_seed, 1'b1, result);
+  if (result != int'(RESULT_OK)) fail($sformatf("sub-ADC 0: model result %0d", result));
+  seen_curve = 1'b0;
+  do begin
+    reg_read(REG_STATUS, status);
+    if (status[3:0] == SEQ_CURVE && !seen_curve) begin
+      seen_curve = 1'b1;
+      if (status[STATUS_CURVE_VALID]) fail("CURVE_VALID high during the curve pass");
+      command(1 << CMD_CURVE_CLEAR, 1, command_cycle);
+    end
+  end while (status[STATUS_BUSY] && status[3:0] != SEQ_IDLE);
+  if (!seen_curve) fail("SEQ_STATE CURVE never seen");
+  check_calibration(0, result, commits);
+  check_curve_valid("after the curve pass");
+  for (int code = 0; code < 4096; code++) abs_saved_entries[code] = model_entry(model_map(0), code);
+  calibrate_absolute(1, 17, result);
+
+  // relative calibration of sub-ADC 0 through the new curve
+  calibrate_lane(0, 17, random_seed(), result);
+  if (result != int'(RESULT_OK)) fail($sformatf("relative calibration: model result %0d", result));
+  sum = 0;
+  square = 0;
+  for (int code = 200; code < 3900; code++) begin
+    difference = model_entry(model_map(0), code) - abs_saved_entries[code];
+    sum += longint'(difference);
+    square += longint'(difference * difference);
+  end
+  note($sformatf("relative minus absolute table of sub-ADC 0: mean %0.3f LSB, rms %0.3f LSB",
+                 real'(sum) / 3700.0 / 16.0, $sqrt(real'(square) / 3700.0) / 16.0));
+  if (sum > 3700 * 4 || sum < -3700 * 4)
+    fail("the relative round moved sub-ADC 0 off its absolute table by more than 1/4 LSB");
+
+  // CURVE_CLEAR while idle, then the identity curve
+  command(1 << CMD_CURVE_CLEAR, 0, command_cycle);
+  void'(model_curve_clear(0));
+  check_curve_valid("after CURVE_CLEAR");
+  calibrate_lane(0, 17, random_seed(), result);
+endtask
+
+// refusals in absolute mode after an accepted calibration, so that the curve is valid throughout
+task automatic test_abs_refusals();
+  int lane;
+  int result;
+  int lfsr_seed;
+  logic [31:0] status;
+  abs_plant(1500, 0, 0, 500);
+  abs_limits();
+  responder_on();
+  wait_init_done();
+  lane = setup_draw(LANES);
+  calibrate_absolute(lane, 16, result);
+  if (result != int'(RESULT_OK)) fail($sformatf("first calibration: model result %0d", result));
+
+  plant_calibration_tone(2_047_500, OVERDRIVE_MILLI, 1, 3 << 13);
+  abs_refusal(lane, 16, int'(RESULT_TONE_LOCKED), "tone at fs/16 drifting 1.5 cycles a record");
+
+  plant_calibration_sine(2_047_500, 1_000_000, 1234);
+  abs_refusal(lane, 16, int'(RESULT_AMPLITUDE_LOW), "sine at half scale");
+
+  plant_calibration_sine(2_047_500, 2_046_000, 1234);
+  abs_refusal(lane, 16, int'(RESULT_AMPLITUDE_LOW), "sine 1.5 LSB short of full scale");
+
+  plant_calibration_sine(2_047_500, 6_000_000, 1234);
+  abs_refusal(lane, 16, int'(RESULT_CLIPPING), "hard clipping, overrange count");
+  set_limit(REG_LIM_CLIP, 'hFFFF);
+  abs_refusal(lane, 16, int'(RESULT_CLIPPING), "hard clipping, end levels");
+  set_limit(REG_LIM_CLIP, ABS_LIM_CLIP);
+
+  plant_calibration_sine(2_047_500, OVERDRIVE_MILLI, 1234);
+  plant_missing_code(lane, 1300);
+  abs_refusal(lane, 16, int'(RESULT_MISSING_CODE), "missing code");
+  plant_random_inl(lane, 1500, 1);
+
+  // calibration reset in the build: the spare is freed with unknown content
+  lfsr_seed = random_seed();
+  start_absolute(16'(1 << lane), 16, lfsr_seed, 0, ABS_TIMEOUT);
+  predict_absolute(lane, 16, lfsr_seed, 1'b0, result);
+  if (result != int'(RESULT_OK)) fail($sformatf("reset in the build: model result %0d", result));
+  do reg_read(REG_STATUS, status); while (status[3:0] != SEQ_SOLVE && status[STATUS_BUSY]);
+  if (status[3:0] != SEQ_SOLVE) fail("SEQ_STATE SOLVE never seen");
+  reg_write(REG_CTRL, (1 << CTRL_CAL_RESET) | (1 << CTRL_MODE));
+  model_abort_build(0);
+  wait_idle(status);
+  if (status[11:8] != RESULT_RESET_ABORT)
+    fail($sformatf("reset in the build: RESULT %0d", status[11:8]));
+  check_live_tables();
+  check_curve_valid("reset in the build");
+
+  // calibration reset in the curve pass: the pass ends and the curve is valid
+  lfsr_seed = random_seed();
+  start_absolute(16'(1 << lane), 16, lfsr_seed, 0, ABS_TIMEOUT);
+  predict_absolute(lane, 16, lfsr_seed, 1'b1, result);
+  if (result != int'(RESULT_OK)) fail($sformatf("reset in the curve pass: model result %0d", result));
+  do reg_read(REG_STATUS, status); while (status[3:0] != SEQ_CURVE && status[STATUS_BUSY]);
+  if (status[3:0] != SEQ_CURVE) fail("SEQ_STATE CURVE never seen");
+  reg_write(REG_CTRL, (1 << CTRL_CAL_RESET) | (1 << CTRL_MODE));
+  model_abort_build(1);
+  wait_idle(status);
+  if (status[11:8] != RESULT_RESET_ABORT)
+    fail($sformatf("reset in the curve pass: RESULT %0d", status[11:8]));
+  check_curve_valid("reset in the curve pass");
+  check_live_tables();
+  check_table(model_spare(), 1);
+
+  // the curve written by that pass carries the next relative calibration
+  plant_sine(2_047_500, 1_900_000, 38_627);
+  calibrate_lane(lane, 16, random_seed(), result);
+endtask
+
+// a calibration that the progress timer or step 1 ends, checked against the model's record
+task automatic expect_ack_timeout(input int lane, input int record_log2, input int lfsr_seed,
+                                  input bit step_one, input string name);
+  logic [31:0] status;
+  longint failure;
+  wait_idle(status);
+  if (status[11:8] != RESULT_ACK_TIMEOUT)
+    fail($sformatf("%s: RESULT %0d, expected ACK_TIMEOUT", name, status[11:8]));
+  if (step_one) begin
+    if (u_responder.request_rise >= start_cycle)
+      fail($sformatf("%s: cal_req rose in cycle %0d with ack still high", name,
+                     u_responder.request_rise));
+    return;
+  end
+  read_wide(REG_RECORD_INDEX_LO, abs_record_index);
+  failure = model_progress_failure(u_responder.request_rise, abs_timeout, abs_record_index,
+                                   record_log2);
+  if (failure < 0) begin
+    fail($sformatf("%s: the model's progress timer never fails (%0d)", name, failure));
+    return;
+  end
+  if (u_responder.request_fall < failure || u_responder.request_fall > failure + 2)
+    fail($sformatf("%s: cal_req fell in cycle %0d, the timer fails in cycle %0d", name,
+                   u_responder.request_fall, failure));
+  if (model_accumulate_absolute(abs_record_index, record_log2, lane, lfsr_seed, failure) == 0)
+    fail($sformatf("%s: the record up to the failure is not in the taken words", name));
+  note($sformatf("%s: request in cycle %0d, timer fails in cycle %0d, %0d words eligible", name,
+                 u_responder.request_rise, failure, model_eligible()));
+  check_counts(name);
+  check_histograms(name);
+  check_live_tables();
+endtask
+
+// a record with a gap in cal_ack, against the model's histograms
+task automatic ack_record(input int lane, input int record_log2, input int timeout,
+                          input string name);
+  int result;
+  int lfsr_seed;
+  int commits;
+  lfsr_seed = random_seed();
+  commits = model_commits();
+  start_absolute(16'(1 << lane), record_log2, lfsr_seed, 0, timeout);
+  predict_absolute(lane, record_log2, lfsr_seed, 1'b1, result);
+  note($sformatf("%s: %0d words for the record, result %0d", name, model_record_words(), result));
+  check_calibration(lane, result, commits);
+  check_histograms(name);
+endtask
+
+task automatic handshake_setup(output int lane);
+  abs_plant(1500, 1000, 500, 500);
+  abs_limits();
+  responder_on();
+  wait_init_done();
+  lane = setup_draw(LANES);
+endtask
+
+task automatic test_abs_ack_glitch();
+  int lane;
+  handshake_setup(lane);
+  u_responder.glitch_after = 3000;
+  ack_record(lane, 15, 20_000, "one-cycle glitch");
+  if (model_record_words() != 32768 + 33)
+    fail($sformatf("the glitch cost %0d words, not 33", model_record_words() - 32768));
+endtask
+
+task automatic test_abs_ack_drop_return();
+  int lane;
+  handshake_setup(lane);
+  u_responder.drop_after = 4000;
+  u_responder.drop_length = 3000;
+  ack_record(lane, 15, 20_000, "early drop and return");
+endtask
+
+task automatic test_abs_ack_drop();
+  int lane;
+  int lfsr_seed;
+  handshake_setup(lane);
+  u_responder.drop_after = 4000;
+  lfsr_seed = random_seed();
+  start_absolute(16'(1 << lane), 15, lfsr_seed, 0, 6000);
+  expect_ack_timeout(lane, 15, lfsr_seed, 1'b0, "early drop");
+endtask
+
+task automatic test_abs_ack_toggle();
+  int lane;
+  int lfsr_seed;
+  handshake_setup(lane);
+  u_responder.toggle_half = 20;
+  u_responder.toggle_count = 2000;
+  lfsr_seed = random_seed();
+  start_absolute(16'(1 << lane), 15, lfsr_seed, 0, 5000);
+  expect_ack_timeout(lane, 15, lfsr_seed, 1'b0, "cal_ack toggling every 20 cycles");
+  if (model_eligible() != 0) fail("the model let a word through a 20-cycle window");
+endtask
+
+task automatic test_abs_ack_in_clear();
+  int lane;
+  int lfsr_seed;
+  handshake_setup(lane);
+  u_responder.pulse_length = 1000;
+  lfsr_seed = random_seed();
+  start_absolute(16'(1 << lane), 15, lfsr_seed, 0, 8000);
+  expect_ack_timeout(lane, 15, lfsr_seed, 1'b0, "cal_ack up and down within the clear");
+endtask
+
+// A slow fall of cal_ack after the first calibration of a round: the second waits for it in step
+// 1, or times out there.
+task automatic test_abs_ack_slow_fall();
+  int lanes[2];
+  int result;
+  int lfsr_seed;
+  int commits;
+  int requests;
+  longint fall;
+  logic [31:0] status;
+  abs_two_lanes(lanes[0], lanes[1]);
+  u_responder.fall_delay = 30_000;
+  lfsr_seed = random_seed();
+  start_absolute(16'((1 << lanes[0]) | (1 << lanes[1])), 14, lfsr_seed, 0, 100_000);
+  predict_absolute(lanes[0], 14, lfsr_seed, 1'b1, result);
+  fall = u_responder.request_fall + 30_000;
+  abs_next_lane(lanes[1], result, "first of two");
+  if (model_ack_level(cycle) == 0) fail("cal_ack already low at the second calibration's start");
+  commits = model_commits();
+  predict_absolute(lanes[1], 14, lfsr_seed, 1'b1, result);
+  if (u_responder.request_rise < fall + 2)
+    fail($sformatf("cal_req rose in cycle %0d, ack fell at the port in cycle %0d",
+                   u_responder.request_rise, fall));
+  check_calibration(lanes[1], result, commits);
+  check_histograms("second after a slow fall");
+
+  // the same with a timeout shorter than the fall
+  while (model_ack_level(cycle - 1) != 0) @(posedge clk);
+  lfsr_seed = random_seed();
+  start_absolute(16'((1 << lanes[0]) | (1 << lanes[1])), 14, lfsr_seed, 0, 8000);
+  predict_absolute(lanes[0], 14, lfsr_seed, 1'b1, result);
+  abs_next_lane(lanes[1], result, "first of two");
+  requests = u_responder.requests;
+  start_cycle = cycle;
+  wait_idle(status);
+  if (status[11:8] != RESULT_ACK_TIMEOUT)
+    fail($sformatf("step 1 with ack high: RESULT %0d, expected ACK_TIMEOUT", status[11:8]));
+  if (u_responder.requests != requests) fail("cal_req rose with ack still high");
+  wait_cycles(100);
+  check_live_tables();
+endtask
+
+// ACK_TIMEOUT and CTRL.MODE written during a calibration apply from the next one
+task automatic abs_two_lanes(output int first, output int second);
+  handshake_setup(first);
+  first = setup_draw(LANES - 1);
+  second = first + 1 + setup_draw(LANES - 1 - first);
+endtask
+
+// waits for the scheduler to move on to the second lane of a round and checks the first's result
+task automatic abs_next_lane(input int lane, input int result, input string name);
+  logic [31:0] status;
+  do reg_read(REG_STATUS, status); while (status[7:4] != 4'(lane) && status[STATUS_BUSY]);
+  if (status[11:8] != 4'(result))
+    fail($sformatf("%s: RESULT %0d, expected %0d", name, status[11:8], result));
+endtask
+
+task automatic test_abs_sampled();
+  int lanes[2];
+  int result;
+  int lfsr_seed;
+  int requests;
+  logic [31:0] status;
+  longint failure;
+  abs_two_lanes(lanes[0], lanes[1]);
+
+  // both calibrations pause for 5,000 cycles and only the first has the long timeout
+  u_responder.drop_after = 4000;
+  u_responder.drop_length = 5000;
+  lfsr_seed = random_seed();
+  start_absolute(16'((1 << lanes[0]) | (1 << lanes[1])), 14, lfsr_seed, 0, 20_000);
+  poll_state(SEQ_ACCUMULATE, status);
+  reg_write(REG_ACK_TIMEOUT, 3000);
+  predict_absolute(lanes[0], 14, lfsr_seed, 1'b1, result);
+  abs_next_lane(lanes[1], result, "first of two");
+  abs_timeout = 3000;
+  wait_idle(status);
+  read_wide(REG_RECORD_INDEX_LO, abs_record_index);
+  failure = model_progress_failure(u_responder.request_rise, 3000, abs_record_index, 14);
+  if (status[11:8] != RESULT_ACK_TIMEOUT || failure < 0)
+    fail($sformatf("second of two: RESULT %0d, model failure cycle %0d", status[11:8], failure));
+
+  // the mode written during the first calibration makes the second relative
+  u_responder.defaults();
+  lfsr_seed = random_seed();
+  start_absolute(16'((1 << lanes[0]) | (1 << lanes[1])), 14, lfsr_seed, 0, ABS_TIMEOUT);
+  poll_state(SEQ_ACCUMULATE, status);
+  reg_write(REG_CTRL, 0);
+  predict_absolute(lanes[0], 14, lfsr_seed, 1'b1, result);
+  abs_next_lane(lanes[1], result, "absolute first");
+  requests = u_responder.requests;
+  predict_calibration(lanes[1], 14, lfsr_seed, result);
+  wait_idle(status);
+  if (u_responder.requests != requests) fail("cal_req rose in the relative calibration");
+  if (status[11:8] != 4'(result))
+    fail($sformatf("relative second: RESULT %0d, expected %0d", status[11:8], result));
+  wait_cycles(100);
+  check_live_tables();
+endtask
+
+// a front end with 24 cycles of latency, compensated and then not, with a constant user signal
+task automatic test_abs_latency();
+  int lane;
+  int result;
+  int user_words;
+  int worst;
+  int difference;
+  handshake_setup(lane);
+  plant_constant(2000);
+  u_responder.latency = 24;
+  u_responder.drop_after = 5000;
+  u_responder.drop_length = 2000;
+  ack_record(lane, 15, 20_000, "latency 24, cal_ack delayed to match");
+  user_words = 0;
+  for (int n = 0; n < 32768; n++) user_words += int'(!u_responder.sine_word(model_eligible_cycle(n)));
+  if (user_words != 0) fail($sformatf("%0d user words in a compliant record", user_words));
+  for (int code = 0; code < 4096; code++) abs_saved_entries[code] = model_entry(model_map(lane), code);
+
+  // cal_ack 24 cycles early at each window's start breaks the 16-cycle rule
+  u_responder.compensate = 1'b0;
+  u_responder.lead = 0;
+  ack_record(lane, 15, 20_000, "latency 24, cal_ack not delayed");
+  user_words = 0;
+  for (int n = 0; n < 32768; n++) user_words += int'(!u_responder.sine_word(model_eligible_cycle(n)));
+  worst = 0;
+  for (int code = 100; code < 3996; code++) begin
+    difference = model_entry(model_map(lane), code) - abs_saved_entries[code];
+    if (difference < 0) difference = -difference;
+    if (difference > worst) worst = difference;
+  end
+  note($sformatf("broken front end: %0d user words in the record, table moved up to %0.2f LSB",
+                 user_words, real'(worst) / 16.0));
+  if (user_words != 8)
+    fail($sformatf("%0d user words, expected 8 at the window that opens in the record", user_words));
+endtask
+
+// from the last eligible word to arming, or to a refusal, with histogram reads back to back
+task automatic budget_case(input int lane, input bit refuse, output longint elapsed);
+  logic [31:0] data;
+  bit error;
+  longint count;
+  longint last;
+  int reads;
+  int result;
+  int lfsr_seed;
+  int commits;
+  commits = model_commits();
+  lfsr_seed = random_seed();
+  reg_write(REG_IRQ_STATUS, '1);
+  reg_write(REG_IRQ_ENABLE, refuse ? 32'h2 : 32'h4);
+  start_absolute(16'(1 << lane), 14, lfsr_seed, 0, ABS_TIMEOUT);
+  do read_wide(REG_ELIGIBLE_LO, count); while (count < 16384);
+
+  // the last words reach the histograms 18 cycles after they are presented
+  wait_cycles(24);
+  abs_irq_seen = 1'b0;
+  reads = 0;
+  while (!abs_irq_seen) begin
+    apb_transfer(1'b0, HIST_WINDOW + 16'(4 * setup_draw(4096)), '0, 4'h0, 1'b0, data, error);
+    reads++;
+    if (reads > 8000) break;
+  end
+  read_wide(REG_RECORD_INDEX_LO, abs_record_index);
+  result = model_calibrate_absolute(abs_record_index, 14, lane, lfsr_seed, 1, 1);
+  last = model_last_eligible_cycle();
+  if (refuse) begin
+    elapsed = abs_irq_rise - 1 - last;
+  end else begin
+    if (result == int'(RESULT_OK)) model_arm_build(lane, 0);
+    wait_cycles(20);
+    read_wide(REG_COMMIT_INDEX_LO, count);
+    elapsed = model_word_cycle(count) - last;
+  end
+  note($sformatf("%s: %0d cycles from the last eligible word, %0d histogram reads",
+                 refuse ? "refusal" : "arming", elapsed, reads));
+  if (elapsed > SOLVE_BUDGET || elapsed <= 0)
+    fail($sformatf("%0d cycles from the record's end, budget %0d", elapsed, SOLVE_BUDGET));
+  reg_write(REG_IRQ_ENABLE, 0);
+  check_calibration(lane, result, commits);
+endtask
+
+task automatic test_abs_budget();
+  int lane;
+  longint elapsed;
+  handshake_setup(lane);
+  budget_case(lane, 1'b0, elapsed);
+  set_limit(REG_LIM_INL, 4);
+  budget_case(lane, 1'b1, elapsed);
+  set_limit(REG_LIM_INL, ABS_LIM_INL);
+endtask
+
+// Residual INL and the floating-point model over every lane: dv/scripts/absolute_levels.py reads
+// each lane's histograms, built entries and the plant's true levels.
+task automatic test_abs_acceptance();
+  int lanes;
+  int record_log2;
+  int result;
+  int file;
+  int status;
+  string path;
+  logic [31:0] data;
+  bit error;
+  int entries[4096];
+  if (!$value$plusargs("lanes=%d", lanes)) lanes = 2;
+  if (!$value$plusargs("record_log2=%d", record_log2)) record_log2 = 18;
+  if (!$value$plusargs("dump=%s", path)) path = $sformatf("build/dv/abs_acceptance.%0d.txt", seed);
+  watchdog_limit = 64'(lanes) * ((64'd1 << record_log2) + 300_000) + 100_000;
+  note($sformatf("%0d sub-ADCs, 2^%0d words a record%s", lanes, record_log2,
+                 lanes < 16 || record_log2 < 24 ?
+                     ", shorter than the requirement's 16 and 2^24 (make absolute-acceptance)" : ""));
+  abs_plant(3000, 2000, 1000, 500);
+  abs_limits();
+  responder_on();
+  wait_init_done();
+  file = $fopen(path, "w");
+  if (file == 0) begin
+    fail($sformatf("cannot open %s", path));
+    return;
+  end
+  for (int lane = 0; lane < lanes; lane++) begin
+    calibrate_absolute(lane, record_log2, result);
+    if (result != int'(RESULT_OK)) fail($sformatf("lane %0d: model result %0d", lane, result));
+    check_histograms($sformatf("lane %0d", lane));
+    reg_write(REG_TABLE_SEL, model_map(lane));
+    for (int word = 0; word < int'(TABLE_WORDS); word++) begin
+      apb_transfer(1'b0, TABLE_WINDOW + 16'(4 * word), '0, 4'h0, 1'b0, data, error);
+      entries[2*word] = int'(data[15:0]);
+      entries[2*word+1] = int'(data[31:16]);
+    end
+    $fwrite(file, "lane %0d %0d\n", lane, model_accepted());
+    for (int k = 0; k < 4096; k++)
+      $fwrite(file, "%0d %0d %0d %0d %.9f\n", k, model_hist_bin(0, k), model_hist_bin(1, k),
+              entries[k], k == 0 ? 0.0 : plant_input_level(lane, k));
+    model_forget_before(abs_record_index + model_record_words());
+  end
+  $fclose(file);
+  status = run_command($sformatf("python3 dv/scripts/absolute_levels.py %s", path));
+  if (status != 0) fail($sformatf("absolute_levels.py exited with %0d", status));
+endtask
+
+function automatic bit absolute_test(input string name);
+  case (name)
+    "abs_one_lane", "abs_curve", "abs_refusals", "abs_ack_glitch", "abs_ack_drop_return",
+        "abs_ack_drop", "abs_ack_toggle", "abs_ack_in_clear", "abs_ack_slow_fall",
+        "abs_sampled", "abs_latency", "abs_budget", "abs_acceptance":
+    return 1'b1;
+    default: return 1'b0;
+  endcase
+endfunction
+
+task automatic run_absolute_test();
+  case (test_name)
+    "abs_one_lane": test_abs_one_lane();
+    "abs_curve": test_abs_curve();
+    "abs_refusals": test_abs_refusals();
+    "abs_ack_glitch": test_abs_ack_glitch();
+    "abs_ack_drop_return": test_abs_ack_drop_return();
+    "abs_ack_drop": test_abs_ack_drop();
+    "abs_ack_toggle": test_abs_ack_toggle();
+    "abs_ack_in_clear": test_abs_ack_in_clear();
+    "abs_ack_slow_fall": test_abs_ack_slow_fall();
+    "abs_sampled": test_abs_sampled();
+    "abs_latency": test_abs_latency();
+    "abs_budget": test_abs_budget();
+    default: test_abs_acceptance();
+  endcase
+endtask
