@@ -679,8 +679,8 @@ task automatic test_abs_acceptance();
   bit error;
   int entries[4096];
   if (!$value$plusargs("lanes=%d", lanes)) lanes = 2;
-  if (!$value$plusargs("record_log2=%d", record_log2)) record_log2 = 18;
-  if (!$value$plusargs("dump=%s", path)) path = $sformatf("build/dv/abs_acceptance.%0d.txt", seed);
+  if (!$value$plusargs("record_log2=%d", record_log2)) record_log2 = 20;
+  if (!$value$plusargs("dump=%s", path)) path = "build/dv/abs_acceptance/levels.txt";
   watchdog_limit = 64'(lanes) * ((64'd1 << record_log2) + 300_000) + 100_000;
   note($sformatf("%0d sub-ADCs, 2^%0d words a record%s", lanes, record_log2,
                  lanes < 16 || record_log2 < 24 ?
