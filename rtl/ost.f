@@ -38,6 +38,7 @@ rtl/ost_hist.sv
 rtl/ost_solve_fifo.sv
 rtl/ost_solve_reader.sv
 rtl/ost_divider.sv
+rtl/ost_cosine_rom.sv
 rtl/ost_solve_match.sv
 rtl/ost_solve.sv
 rtl/ost_build_entry.sv
