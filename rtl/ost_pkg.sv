@@ -118,7 +118,6 @@ package ost_pkg;
     cal_mode_e mode;
     logic continuous;
     commit_policy_e commit_policy;
-    logic [LANES-1:0] lane_mask;
     logic [LOG2_W-1:0] record_log2;
     logic [LFSR_W-1:0] lfsr_seed;
     logic overrange_mode;
@@ -147,7 +146,6 @@ package ost_pkg;
     logic release_spare;
     logic discard;
     logic curve_clear;
-    logic [3:0] lane;
   } command_t;
 
   // interrupt events, one bit each

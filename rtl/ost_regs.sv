@@ -1,5 +1,6 @@
 module ost_regs #(
-    parameter int unsigned LANES = ost_pkg::LANES
+    parameter int unsigned LANES  = ost_pkg::LANES,
+    parameter int unsigned CODE_W = ost_pkg::CODE_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,6 +20,9 @@ module ost_regs #(
     output logic irq,
     output ost_pkg::cfg_t cfg,
     output ost_pkg::command_t command,
+    output logic [LANES-1:0] lane_mask,
+    output logic [$clog2(LANES)-1:0] command_lane,
+    output logic command_lane_valid,
     ost_ingress_ctrl_if.regs ingress_ctrl,
     ost_table_host_if.regs table_host,
     ost_hist_host_if.regs hist_host,
@@ -42,7 +46,6 @@ module ost_regs #(
   localparam int unsigned TABLES = LANES + 1;
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned TABLE_W = $clog2(TABLES);
-  localparam int unsigned HIST_CODE_W = hist_host.CODE_W;
   localparam int unsigned HIST_BIN_W = hist_host.BIN_W;
   localparam int unsigned TABLE_ADDR_W = table_host.ADDR_W;
   localparam int unsigned SLOT_W = 4;
@@ -100,7 +103,8 @@ module ost_regs #(
   localparam logic [5:0] RECORD_LOG2_MAX = 6'd32;
   localparam logic [31:0] ACK_TIMEOUT_RESET = 32'h0100_0000;
   localparam logic [LIMIT_W-1:0] LIM_CLIP_RESET = 16'h0010;
-  localparam logic [CODE_W:0] LIM_MIN_SPAN_RESET = (CODE_W + 1)'(256);
+  // a sixteenth of the code range, 256 in production
+  localparam logic [CODE_W:0] LIM_MIN_SPAN_RESET = (CODE_W + 1)'(2 ** (CODE_W - 4));
   localparam logic [LIMIT_W-1:0] LIM_DIST_RESET = 16'h0800;
   localparam logic [BIN_W-1:0] LIM_MIN_BIN_RESET = BIN_W'(1);
   localparam logic [ENTRY_W-1:0] LIM_INL_RESET = 16'h0080;
@@ -172,7 +176,7 @@ module ost_regs #(
   logic continuous_q;
   cal_mode_e mode_q;
   commit_policy_e policy_q;
-  logic [15:0] lane_mask_q;
+  logic [LANES-1:0] lane_mask_q;
   logic [5:0] record_log2_q;
   logic [LFSR_W-1:0] lfsr_seed_q;
   logic [LANES-1:0][SLOT_W-1:0] order_pending_q;
@@ -224,7 +228,7 @@ module ost_regs #(
 
   // write values after the strobes
   logic [31:0] ctrl_value;
-  logic [15:0] lane_mask_value;
+  logic [LANES-1:0] lane_mask_value;
   logic [5:0] record_log2_value;
   logic [LFSR_W-1:0] lfsr_seed_value;
   logic [31:0] order_value;
@@ -243,7 +247,9 @@ module ost_regs #(
   logic [4:0] table_select_value;
   logic [31:0] order_old;
   logic [7:0] command_bits;
-  logic [3:0] command_lane;
+  logic [3:0] command_lane_field;
+  logic [LANE_W-1:0] command_lane_q;
+  logic command_lane_valid_q;
 
   // command result
   logic status_update;
@@ -343,7 +349,7 @@ module ost_regs #(
   // windows
   assign hist_host.request = window_go && kind_q == KIND_HIST;
   assign hist_host.select_reference = hist_select_q;
-  assign hist_host.bin = paddr[2+:HIST_CODE_W];
+  assign hist_host.bin = paddr[2+:CODE_W];
 
   assign table_host.request = window_go && kind_q == KIND_TABLE;
   assign table_host.write = pwrite;
@@ -369,7 +375,7 @@ module ost_regs #(
       pwdata,
       pstrb
   );
-  assign lane_mask_value = 16'(merge(32'(lane_mask_q), pwdata, pstrb));
+  assign lane_mask_value = LANES'(merge(32'(lane_mask_q), pwdata, pstrb));
   assign record_log2_value = 6'(merge(32'(record_log2_q), pwdata, pstrb));
   assign lfsr_seed_value = LFSR_W'(merge(32'(lfsr_seed_q), pwdata, pstrb));
   assign order_value = merge(order_old, pwdata, pstrb);
@@ -387,7 +393,7 @@ module ost_regs #(
   assign hist_select_value = 1'(merge(32'(hist_select_q), pwdata, pstrb));
   assign table_select_value = 5'(merge(32'(table_select_q), pwdata, pstrb));
   assign command_bits = pstrb[0] ? pwdata[CMD_BITS-1:0] : '0;
-  assign command_lane = pstrb[1] ? pwdata[11:8] : '0;
+  assign command_lane_field = pstrb[1] ? pwdata[11:8] : '0;
 
   always_comb begin
     order_old = '0;
@@ -421,7 +427,7 @@ module ost_regs #(
       continuous_q <= 1'b0;
       mode_q <= MODE_RELATIVE;
       policy_q <= POLICY_IMMEDIATE;
-      lane_mask_q <= 16'hFFFF;
+      lane_mask_q <= '1;
       record_log2_q <= RECORD_LOG2_RESET;
       lfsr_seed_q <= LFSR_SEED_RESET;
       for (int slot = 0; slot < LANES; slot++) begin
@@ -506,6 +512,8 @@ module ost_regs #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       command_q <= '0;
+      command_lane_q <= '0;
+      command_lane_valid_q <= 1'b0;
       local_status_q <= 1'b0;
       local_code_q <= COMMAND_OK;
     end else begin
@@ -534,12 +542,15 @@ module ost_regs #(
           command_q.discard <= command_bits[CMD_DISCARD];
           command_q.curve_clear <= command_bits[CMD_CURVE_CLEAR];
         end
-        command_q.lane <= command_lane;
+        command_lane_q <= LANE_W'(command_lane_field);
+        command_lane_valid_q <= 32'(command_lane_field) < LANES;
       end
     end
   end
 
   assign command = command_q;
+  assign command_lane = command_lane_q;
+  assign command_lane_valid = command_lane_valid_q;
   assign ingress_ctrl.order_apply = command_q.order_apply;
 
   always_comb begin
@@ -588,19 +599,20 @@ module ost_regs #(
   assign irq = irq_q && rst_n;
 
   // configuration out
+  assign lane_mask = lane_mask_q;
+
   always_comb begin
     cfg = '0;
     cfg.mode = mode_q;
     cfg.continuous = continuous_q;
     cfg.commit_policy = policy_q;
-    cfg.lane_mask = lane_mask_q;
     cfg.record_log2 = record_log2_q;
     cfg.lfsr_seed = lfsr_seed_q;
     cfg.overrange_mode = overrange_mode_q;
     cfg.boundary_timeout = boundary_timeout_q;
     cfg.ack_timeout = ack_timeout_q;
     cfg.limit_clip = limit_clip_q;
-    cfg.limit_min_span = limit_min_span_q;
+    cfg.limit_min_span = $bits(cfg.limit_min_span)'(limit_min_span_q);
     cfg.limit_dist = limit_dist_q;
     cfg.limit_min_bin = limit_min_bin_q;
     cfg.limit_inl = limit_inl_q;
@@ -624,7 +636,7 @@ module ost_regs #(
 
     params_word = '0;
     params_word[7:0] = 8'(LANES);
-    params_word[15:8] = 8'(HIST_CODE_W);
+    params_word[15:8] = 8'(CODE_W);
     params_word[23:16] = 8'(TABLES);
     params_word[29:24] = 6'(HIST_BIN_W);
   end

@@ -7,6 +7,9 @@ module ost_seq #(
     // the limits go to the solver and build, order_apply to the ingress, cal_ack to absolute mode
     input ost_pkg::cfg_t cfg,
     input ost_pkg::command_t command,
+    input logic [LANES-1:0] lane_mask,
+    input logic [$clog2(LANES)-1:0] command_lane,
+    input logic command_lane_valid,
     input logic cal_ack_sync,
     // verilator lint_on UNUSEDSIGNAL
     output logic cal_req,
@@ -88,7 +91,7 @@ module ost_seq #(
     first_lane  = '0;
     first_valid = 1'b0;
     for (int index = LANES - 1; index >= 0; index--) begin
-      if (cfg.lane_mask[index]) begin
+      if (lane_mask[index]) begin
         first_lane  = LANE_W'(index);
         first_valid = 1'b1;
       end
@@ -130,7 +133,7 @@ module ost_seq #(
   end
 
   assign host_table_command = host_op != TABLE_OP_NONE;
-  assign host_lane_legal = !command.commit || 32'(command.lane) < LANES;
+  assign host_lane_legal = !command.commit || command_lane_valid;
   assign init_busy = table_ctrl.init_busy || hist_ctrl.init_busy;
 
   // scheduler operations win the port over host commands
@@ -159,7 +162,7 @@ module ost_seq #(
     table_ctrl.op_lane = lane_q;
     if (schedule_op == TABLE_OP_NONE && host_table_command && host_lane_legal && !init_busy) begin
       table_ctrl.op = host_op;
-      table_ctrl.op_lane = command.commit ? command.lane[LANE_W-1:0] : lane_q;
+      table_ctrl.op_lane = command.commit ? command_lane : lane_q;
     end
   end
 
@@ -255,7 +258,7 @@ module ost_seq #(
       STEP_IDLE: begin
         stop_d = command.start && command.stop;
         if (command.start) begin
-          mask_d = cfg.lane_mask[LANES-1:0];
+          mask_d = lane_mask;
           if (first_valid) begin
             step_d  = STEP_PREPARE;
             lane_d  = first_lane;
@@ -311,7 +314,7 @@ module ost_seq #(
       end else if (!next_valid_q && cfg.continuous && !stop_d && first_valid) begin
         step_d = STEP_PREPARE;
         lane_d = first_lane;
-        mask_d = cfg.lane_mask[LANES-1:0];
+        mask_d = lane_mask;
       end else begin
         step_d  = STEP_IDLE;
         round_d = 1'b0;

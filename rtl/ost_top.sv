@@ -40,6 +40,9 @@ module ost_top #(
 
   ost_pkg::cfg_t cfg;
   ost_pkg::command_t command;
+  logic [LANES-1:0] lane_mask;
+  logic [$clog2(LANES)-1:0] command_lane;
+  logic command_lane_valid;
   ost_pkg::events_t seq_events;
   ost_pkg::seq_state_e seq_state;
   logic [$clog2(LANES)-1:0] seq_lane;
@@ -196,61 +199,68 @@ module ost_top #(
   ost_seq #(
       .LANES(LANES)
   ) u_seq (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cfg         (cfg),
-      .command     (command),
-      .cal_ack_sync(cal_ack_sync),
-      .cal_req     (cal_req),
-      .map         (map),
-      .table_ctrl  (table_ctrl),
-      .hist_ctrl   (hist_ctrl),
-      .solve_ctrl  (solve_ctrl),
-      .build_ctrl  (build_ctrl),
-      .ingress_ctrl(ingress_ctrl),
-      .state       (seq_state),
-      .lane        (seq_lane),
-      .result      (seq_result),
-      .busy        (seq_busy),
-      .events      (seq_events),
-      .command_done(command_done),
-      .command_code(command_code)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg               (cfg),
+      .command           (command),
+      .lane_mask         (lane_mask),
+      .command_lane      (command_lane),
+      .command_lane_valid(command_lane_valid),
+      .cal_ack_sync      (cal_ack_sync),
+      .cal_req           (cal_req),
+      .map               (map),
+      .table_ctrl        (table_ctrl),
+      .hist_ctrl         (hist_ctrl),
+      .solve_ctrl        (solve_ctrl),
+      .build_ctrl        (build_ctrl),
+      .ingress_ctrl      (ingress_ctrl),
+      .state             (seq_state),
+      .lane              (seq_lane),
+      .result            (seq_result),
+      .busy              (seq_busy),
+      .events            (seq_events),
+      .command_done      (command_done),
+      .command_code      (command_code)
   );
 
   ost_regs #(
-      .LANES(LANES)
+      .LANES (LANES),
+      .CODE_W(CODE_W)
   ) u_regs (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .paddr       (paddr),
-      .psel        (psel),
-      .penable     (penable),
-      .pwrite      (pwrite),
-      .pwdata      (pwdata),
-      .pstrb       (pstrb),
-      .pprot       (pprot),
-      .prdata      (prdata),
-      .pready      (pready),
-      .pslverr     (pslverr),
-      .irq         (irq),
-      .cfg         (cfg),
-      .command     (command),
-      .ingress_ctrl(ingress_ctrl),
-      .table_host  (table_host),
-      .hist_host   (hist_host),
-      .table_status(table_ctrl),
-      .hist_status (hist_ctrl),
-      .map         (map),
-      .seq_state   (seq_state),
-      .seq_lane    (seq_lane),
-      .seq_result  (seq_result),
-      .seq_busy    (seq_busy),
-      .curve_valid (build_ctrl.curve_valid),
-      .cal_req     (cal_req),
-      .cal_ack_sync(cal_ack_sync),
-      .seq_events  (seq_events),
-      .command_done(command_done),
-      .command_code(command_code)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .paddr             (paddr),
+      .psel              (psel),
+      .penable           (penable),
+      .pwrite            (pwrite),
+      .pwdata            (pwdata),
+      .pstrb             (pstrb),
+      .pprot             (pprot),
+      .prdata            (prdata),
+      .pready            (pready),
+      .pslverr           (pslverr),
+      .irq               (irq),
+      .cfg               (cfg),
+      .command           (command),
+      .lane_mask         (lane_mask),
+      .command_lane      (command_lane),
+      .command_lane_valid(command_lane_valid),
+      .ingress_ctrl      (ingress_ctrl),
+      .table_host        (table_host),
+      .hist_host         (hist_host),
+      .table_status      (table_ctrl),
+      .hist_status       (hist_ctrl),
+      .map               (map),
+      .seq_state         (seq_state),
+      .seq_lane          (seq_lane),
+      .seq_result        (seq_result),
+      .seq_busy          (seq_busy),
+      .curve_valid       (build_ctrl.curve_valid),
+      .cal_req           (cal_req),
+      .cal_ack_sync      (cal_ack_sync),
+      .seq_events        (seq_events),
+      .command_done      (command_done),
+      .command_code      (command_code)
   );
 
 endmodule

@@ -40,6 +40,9 @@ module tb_ost_regs;
 
   cfg_t cfg;
   command_t command;
+  logic [LANES-1:0] lane_mask;
+  logic [LANE_W-1:0] command_lane;
+  logic command_lane_valid;
   events_t seq_events;
   seq_state_e seq_state;
   logic [LANE_W-1:0] seq_lane;
@@ -74,61 +77,68 @@ module tb_ost_regs;
   ost_seq #(
       .LANES(LANES)
   ) u_seq (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cfg         (cfg),
-      .command     (command),
-      .cal_ack_sync(cal_ack_sync),
-      .cal_req     (cal_req),
-      .map         (map),
-      .table_ctrl  (table_ctrl),
-      .hist_ctrl   (hist_ctrl),
-      .solve_ctrl  (solve_ctrl),
-      .build_ctrl  (build_ctrl),
-      .ingress_ctrl(ingress_ctrl),
-      .state       (seq_state),
-      .lane        (seq_lane),
-      .result      (seq_result),
-      .busy        (seq_busy),
-      .events      (seq_events),
-      .command_done(command_done),
-      .command_code(command_code)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg               (cfg),
+      .command           (command),
+      .lane_mask         (lane_mask),
+      .command_lane      (command_lane),
+      .command_lane_valid(command_lane_valid),
+      .cal_ack_sync      (cal_ack_sync),
+      .cal_req           (cal_req),
+      .map               (map),
+      .table_ctrl        (table_ctrl),
+      .hist_ctrl         (hist_ctrl),
+      .solve_ctrl        (solve_ctrl),
+      .build_ctrl        (build_ctrl),
+      .ingress_ctrl      (ingress_ctrl),
+      .state             (seq_state),
+      .lane              (seq_lane),
+      .result            (seq_result),
+      .busy              (seq_busy),
+      .events            (seq_events),
+      .command_done      (command_done),
+      .command_code      (command_code)
   );
 
   ost_regs #(
-      .LANES(LANES)
+      .LANES (LANES),
+      .CODE_W(CODE_W)
   ) u_regs (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .paddr       (paddr),
-      .psel        (psel),
-      .penable     (penable),
-      .pwrite      (pwrite),
-      .pwdata      (pwdata),
-      .pstrb       (pstrb),
-      .pprot       (pprot),
-      .prdata      (prdata),
-      .pready      (pready),
-      .pslverr     (pslverr),
-      .irq         (irq),
-      .cfg         (cfg),
-      .command     (command),
-      .ingress_ctrl(ingress_ctrl),
-      .table_host  (table_host),
-      .hist_host   (hist_host),
-      .table_status(table_ctrl),
-      .hist_status (hist_ctrl),
-      .map         (map),
-      .seq_state   (seq_state),
-      .seq_lane    (seq_lane),
-      .seq_result  (seq_result),
-      .seq_busy    (seq_busy),
-      .curve_valid (build_ctrl.curve_valid),
-      .cal_req     (cal_req),
-      .cal_ack_sync(cal_ack_sync),
-      .seq_events  (seq_events),
-      .command_done(command_done),
-      .command_code(command_code)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .paddr             (paddr),
+      .psel              (psel),
+      .penable           (penable),
+      .pwrite            (pwrite),
+      .pwdata            (pwdata),
+      .pstrb             (pstrb),
+      .pprot             (pprot),
+      .prdata            (prdata),
+      .pready            (pready),
+      .pslverr           (pslverr),
+      .irq               (irq),
+      .cfg               (cfg),
+      .command           (command),
+      .lane_mask         (lane_mask),
+      .command_lane      (command_lane),
+      .command_lane_valid(command_lane_valid),
+      .ingress_ctrl      (ingress_ctrl),
+      .table_host        (table_host),
+      .hist_host         (hist_host),
+      .table_status      (table_ctrl),
+      .hist_status       (hist_ctrl),
+      .map               (map),
+      .seq_state         (seq_state),
+      .seq_lane          (seq_lane),
+      .seq_result        (seq_result),
+      .seq_busy          (seq_busy),
+      .curve_valid       (build_ctrl.curve_valid),
+      .cal_req           (cal_req),
+      .cal_ack_sync      (cal_ack_sync),
+      .seq_events        (seq_events),
+      .command_done      (command_done),
+      .command_code      (command_code)
   );
 
   task automatic fail(input string message);
@@ -785,7 +795,7 @@ module tb_ost_regs;
     expect_equal("cfg.continuous", cfg.continuous, model[16'h008][2]);
     expect_equal("cfg.mode", cfg.mode, model[16'h008][4]);
     expect_equal("cfg.commit_policy", cfg.commit_policy, model[16'h008][8]);
-    expect_equal("cfg.lane_mask", cfg.lane_mask, model[16'h00C]);
+    expect_equal("lane_mask", lane_mask, model[16'h00C]);
     expect_equal("cfg.record_log2", cfg.record_log2, model[16'h010]);
     expect_equal("cfg.lfsr_seed", cfg.lfsr_seed, model[16'h014]);
     expect_equal("cfg.overrange_mode", cfg.overrange_mode, model[16'h028]);
