@@ -13,7 +13,9 @@ module ost_hist #(
   import ost_pkg::COUNT_W;
   import ost_pkg::LOG2_W;
 
-  localparam int unsigned GUARD_CYCLES = 16;
+  // With the two ingress stages this delay equals the guard plus the two cal_ack synchronizer
+  // stages, so the gate seen with a word holds cal_ack from its last guard cycle.
+  localparam int unsigned GUARD_CYCLES = ost_pkg::ACK_GUARD;
   localparam int unsigned DRAIN_CYCLES = 3;
   localparam int unsigned ADDR_W = CODE_W - 1;
   localparam int unsigned WORDS = 2 ** ADDR_W;
@@ -377,6 +379,7 @@ module ost_hist #(
   assign ctrl.clear_busy = clear_busy;
   assign ctrl.init_busy = init_busy;
   assign ctrl.record_done = record_full && full_history[DRAIN_CYCLES-1];
+  assign ctrl.eligible_word = eligible_slot;
   assign ctrl.accepted = accepted_count;
   assign ctrl.eligible = eligible_count;
   assign ctrl.overrange = overrange_count;

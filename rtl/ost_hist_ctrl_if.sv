@@ -13,6 +13,8 @@ interface ost_hist_ctrl_if ();
   logic cal_reset;
 
   logic record_done;
+  // the word leaving the guard delay line in this cycle is eligible
+  logic eligible_word;
   logic init_busy;
   logic [ost_pkg::COUNT_W-1:0] accepted;
   logic [ost_pkg::COUNT_W-1:0] eligible;
@@ -20,11 +22,13 @@ interface ost_hist_ctrl_if ();
 
   modport seq(
       output clear, record_open, record_log2, gate, accumulating, solving, cal_reset,
-      input clear_busy, record_done, init_busy, accepted, eligible, overrange
+      input clear_busy, record_done, eligible_word, init_busy, accepted, eligible, overrange
   );
   modport hist(
       input clear, record_open, record_log2, gate, accumulating, solving, cal_reset,
-      output clear_busy, record_done, init_busy, accepted, eligible, overrange
+      output clear_busy, record_done, eligible_word, init_busy, accepted, eligible, overrange
   );
-  modport monitor(input clear_busy, record_done, init_busy, accepted, eligible, overrange);
+  modport monitor(
+      input clear_busy, record_done, eligible_word, init_busy, accepted, eligible, overrange
+  );
 endinterface

@@ -4,14 +4,14 @@ module ost_seq #(
     input logic clk,
     input logic rst_n,
     // verilator lint_off UNUSEDSIGNAL
-    // the limits go to the solver and build, order_apply to the ingress, cal_ack to absolute mode
+    // the limits go to the solver and build, order_apply to the ingress
     input ost_pkg::cfg_t cfg,
     input ost_pkg::command_t command,
     input logic [LANES-1:0] lane_mask,
     input logic [$clog2(LANES)-1:0] command_lane,
     input logic command_lane_valid,
-    input logic cal_ack_sync,
     // verilator lint_on UNUSEDSIGNAL
+    input logic cal_ack_sync,
     output logic cal_req,
     ost_map_if.sink map,
     ost_table_ctrl_if.seq table_ctrl,
@@ -33,6 +33,9 @@ module ost_seq #(
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned TABLE_W = $clog2(LANES + 1);
   localparam int unsigned SPAN_W = solve_ctrl.CODE_W;
+  localparam int unsigned TIMEOUT_W = $bits(cfg.ack_timeout);
+  localparam int unsigned WINDOW = 2 * ACK_GUARD;
+  localparam int unsigned RUN_W = $clog2(WINDOW + 1);
 
   // calibration steps, several per reported state
   typedef enum logic [3:0] {
@@ -43,6 +46,7 @@ module ost_seq #(
     STEP_STATS,
     STEP_CLAIM,
     STEP_SOLVE,
+    STEP_CURVE,
     STEP_ARM,
     STEP_WAIT_COMMIT
   } step_e;
@@ -85,6 +89,39 @@ module ost_seq #(
   logic host_touch;
   logic init_busy;
   logic spare_free_for_record;
+
+  // calibration sine handshake
+  logic calibration_start;
+  logic handshake_start;
+  logic ack_wait_q;
+  logic ack_waiting;
+  logic request_go;
+  logic cal_req_q;
+  logic cal_req_d;
+  logic request_rise_q;
+  logic [RUN_W-1:0] ack_run_q;
+  logic ack_window;
+  logic [COUNT_W-1:0] record_limit_mask_q;
+  logic record_full;
+  logic request_open;
+
+  // cal_ack timers, sampled at the calibration start
+  logic timer_enabled;
+  logic timer_enabled_q;
+  logic timeout_is_one;
+  logic timeout_is_one_q;
+  logic [TIMEOUT_W-1:0] timeout_minus_one_q;
+  logic [TIMEOUT_W-1:0] elapsed_q;
+  logic elapsed_match_q;
+  logic timer_restart;
+  logic ack_timeout;
+
+  // curve passes started and not yet done, kept across a calibration reset
+  logic curve_start;
+  logic solve_curve_busy_q;
+  logic build_curve_busy_q;
+  logic curve_running;
+  logic curve_finished;
 
   // lane search
   always_comb begin
@@ -184,13 +221,13 @@ module ost_seq #(
       command_done = 1'b1;
       if (init_busy) begin
         command_code = COMMAND_BUSY;
-      end else if (round_q) begin
+      end else if (round_q || curve_running) begin
         command_code = COMMAND_NOT_ALLOWED;
       end
     end
   end
 
-  assign build_ctrl.curve_clear = command.curve_clear && !round_q && !init_busy;
+  assign build_ctrl.curve_clear = command.curve_clear && !round_q && !curve_running && !init_busy;
 
   // host activity that spoils a record
   assign host_touch = table_ctrl.host_write ||
@@ -208,6 +245,12 @@ module ost_seq #(
     finish = 1'b0;
     finish_result = RESULT_OK;
     case (step_q)
+      STEP_PREPARE, STEP_CLEAR, STEP_ACCUMULATE: begin
+        if (ack_timeout) begin
+          finish = 1'b1;
+          finish_result = RESULT_ACK_TIMEOUT;
+        end
+      end
       STEP_STATS: begin
         if (solve_ctrl.stats_done && !pulse_q && solve_ctrl.stats_result != RESULT_OK) begin
           finish = 1'b1;
@@ -266,14 +309,15 @@ module ost_seq #(
           end
         end
       end
-      // a clear left running by a calibration reset is never restarted
+      // a clear or curve pass left running by a calibration reset is never cut short
       STEP_PREPARE: begin
-        if (spare_free_for_record && !hist_ctrl.clear_busy) begin
+        if (spare_free_for_record && !hist_ctrl.clear_busy && !curve_running) begin
           step_d = STEP_CLEAR;
         end
       end
       STEP_CLEAR: begin
-        if (!pulse_q && !hist_ctrl.clear_busy && spare_free_for_record) begin
+        if (!pulse_q && !hist_ctrl.clear_busy && spare_free_for_record &&
+            (mode_q == MODE_RELATIVE || cal_req_q)) begin
           step_d = STEP_ACCUMULATE;
           touched_d = host_touch;
         end
@@ -295,6 +339,11 @@ module ost_seq #(
       end
       STEP_SOLVE: begin
         if (build_ctrl.done && !pulse_q && build_ctrl.result == RESULT_OK) begin
+          step_d = mode_q == MODE_ABSOLUTE ? STEP_CURVE : STEP_ARM;
+        end
+      end
+      STEP_CURVE: begin
+        if (!pulse_q && curve_finished) begin
           step_d = STEP_ARM;
         end
       end
@@ -372,7 +421,9 @@ module ost_seq #(
     end else begin
       if (step_q == STEP_PREPARE) begin
         record_log2_q <= cfg.record_log2;
-        mode_q        <= cfg.mode;
+      end
+      if (calibration_start) begin
+        mode_q <= cfg.mode;
       end
       if (step_q == STEP_STATS && solve_ctrl.stats_done) begin
         span_low_q  <= solve_ctrl.span_low;
@@ -388,9 +439,10 @@ module ost_seq #(
   assign hist_ctrl.clear = step_q == STEP_CLEAR && pulse_q;
   assign hist_ctrl.record_open = step_q == STEP_ACCUMULATE;
   assign hist_ctrl.record_log2 = record_log2_q;
-  assign hist_ctrl.gate = 1'b1;
+  assign hist_ctrl.gate = mode_q == MODE_RELATIVE || ack_window;
   assign hist_ctrl.accumulating = step_q == STEP_ACCUMULATE;
-  assign hist_ctrl.solving = step_q == STEP_STATS || step_q == STEP_CLAIM || step_q == STEP_SOLVE;
+  assign hist_ctrl.solving = step_q == STEP_STATS || step_q == STEP_CLAIM ||
+      step_q == STEP_SOLVE || step_q == STEP_CURVE || curve_running;
   assign hist_ctrl.cal_reset = command.cal_reset;
 
   assign ingress_ctrl.target_lane = lane_q;
@@ -399,7 +451,7 @@ module ost_seq #(
   // solver and build control
   assign solve_ctrl.stats_start = step_q == STEP_STATS && pulse_q;
   assign solve_ctrl.match_start = step_q == STEP_SOLVE && pulse_q;
-  assign solve_ctrl.curve_start = 1'b0;
+  assign solve_ctrl.curve_start = curve_start;
   assign solve_ctrl.cal_reset = command.cal_reset;
   assign solve_ctrl.mode = mode_q;
   assign solve_ctrl.accepted = hist_ctrl.accepted;
@@ -407,14 +459,119 @@ module ost_seq #(
 
   assign build_ctrl.start = step_q == STEP_SOLVE && pulse_q;
   assign build_ctrl.mode = mode_q;
-  assign build_ctrl.curve_start = 1'b0;
+  assign build_ctrl.curve_start = curve_start;
   assign build_ctrl.cal_reset = command.cal_reset;
   assign build_ctrl.current_table = current_table_q;
   assign build_ctrl.span_low = span_low_q;
   assign build_ctrl.span_high = span_high_q;
 
-  // the calibration sine handshake belongs to absolute mode
-  assign cal_req = 1'b0;
+  // curve pass, after an accepted absolute build and before the arming
+  assign curve_start = step_q == STEP_CURVE && pulse_q && !command.cal_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      solve_curve_busy_q <= 1'b0;
+      build_curve_busy_q <= 1'b0;
+    end else begin
+      if (curve_start) begin
+        solve_curve_busy_q <= 1'b1;
+      end else if (solve_ctrl.curve_done) begin
+        solve_curve_busy_q <= 1'b0;
+      end
+      if (curve_start) begin
+        build_curve_busy_q <= 1'b1;
+      end else if (build_ctrl.curve_done) begin
+        build_curve_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  assign curve_running = solve_curve_busy_q || build_curve_busy_q;
+  assign curve_finished = (!solve_curve_busy_q || solve_ctrl.curve_done) &&
+      (!build_curve_busy_q || build_ctrl.curve_done);
+
+  // calibration sine handshake
+  assign calibration_start = step_q == STEP_PREPARE && pulse_q;
+  assign handshake_start = calibration_start && cfg.mode == MODE_ABSOLUTE;
+  assign ack_waiting = handshake_start || ack_wait_q;
+  assign request_go = ack_waiting && !cal_ack_sync && !finish && !command.cal_reset;
+
+  // the record counts as full from the cycle its last eligible word is counted
+  always_ff @(posedge clk) begin
+    for (int bit_index = 0; bit_index < COUNT_W; bit_index++) begin
+      record_limit_mask_q[bit_index] <= record_log2_q <= LOG2_W'(bit_index);
+    end
+  end
+
+  assign record_full  = step_q == STEP_ACCUMULATE && |(hist_ctrl.eligible & record_limit_mask_q);
+  assign request_open = cal_req_q && !record_full;
+
+  always_comb begin
+    cal_req_d = (cal_req_q && !record_full) || request_go;
+    if (finish || command.cal_reset) begin
+      cal_req_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ack_wait_q     <= 1'b0;
+      cal_req_q      <= 1'b0;
+      request_rise_q <= 1'b0;
+    end else begin
+      ack_wait_q     <= ack_waiting && cal_ack_sync && !finish && !command.cal_reset;
+      cal_req_q      <= cal_req_d;
+      request_rise_q <= request_go;
+    end
+  end
+
+  assign cal_req = cal_req_q && rst_n;
+
+  // Consecutive cycles with ack high, saturating at the window. A word leaves the guard delay
+  // line together with the ack of its own cycle + 16, so the 32 cycles before make up its window.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ack_run_q <= '0;
+    end else if (!cal_ack_sync) begin
+      ack_run_q <= '0;
+    end else if (ack_run_q != RUN_W'(WINDOW)) begin
+      ack_run_q <= ack_run_q + RUN_W'(1);
+    end
+  end
+
+  assign ack_window = cal_ack_sync && ack_run_q == RUN_W'(WINDOW);
+
+  // One timer serves both waits. It restarts at the calibration start, at the rise of cal_req
+  // and with each eligible word, and the match with ACK_TIMEOUT is computed a cycle ahead.
+  assign timer_restart = handshake_start || request_rise_q || hist_ctrl.eligible_word;
+  assign timer_enabled = handshake_start ? cfg.ack_timeout != '0 : timer_enabled_q;
+  assign timeout_is_one = handshake_start ? cfg.ack_timeout == TIMEOUT_W'(1) : timeout_is_one_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      timer_enabled_q     <= 1'b0;
+      timeout_is_one_q    <= 1'b0;
+      timeout_minus_one_q <= '0;
+      elapsed_q           <= '0;
+      elapsed_match_q     <= 1'b0;
+    end else begin
+      if (handshake_start) begin
+        timer_enabled_q     <= timer_enabled;
+        timeout_is_one_q    <= timeout_is_one;
+        timeout_minus_one_q <= cfg.ack_timeout - TIMEOUT_W'(1);
+      end
+      if (timer_restart) begin
+        elapsed_q       <= TIMEOUT_W'(1);
+        elapsed_match_q <= timeout_is_one;
+      end else if (ack_wait_q || cal_req_q) begin
+        elapsed_q       <= elapsed_q + TIMEOUT_W'(1);
+        elapsed_match_q <= elapsed_q == timeout_minus_one_q;
+      end
+    end
+  end
+
+  assign ack_timeout = timer_enabled && elapsed_match_q && !timer_restart &&
+      ((ack_wait_q && cal_ack_sync) || request_open);
 
   // reported state
   always_comb begin
@@ -424,6 +581,7 @@ module ost_seq #(
       STEP_STATS: state = SEQ_STATS;
       STEP_CLAIM: state = SEQ_CLAIM;
       STEP_SOLVE: state = SEQ_SOLVE;
+      STEP_CURVE: state = SEQ_CURVE;
       STEP_ARM, STEP_WAIT_COMMIT: state = SEQ_WAIT_COMMIT;
       default: state = SEQ_IDLE;
     endcase
