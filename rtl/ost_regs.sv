@@ -72,6 +72,7 @@ module ost_regs #(
   localparam logic [15:0] ADDR_LIM_INL = 16'h050;
   localparam logic [15:0] ADDR_LIM_CLAMP = 16'h054;
   localparam logic [15:0] ADDR_LIM_TAIL = 16'h058;
+  localparam logic [15:0] ADDR_LIM_END = 16'h05C;
   localparam logic [15:0] ADDR_CMD = 16'h060;
   localparam logic [15:0] ADDR_CMD_STATUS = 16'h064;
   localparam logic [15:0] ADDR_STATUS = 16'h070;
@@ -110,6 +111,7 @@ module ost_regs #(
   localparam logic [ENTRY_W-1:0] LIM_INL_RESET = 16'h0080;
   localparam logic [ENTRY_W-1:0] LIM_CLAMP_RESET = 16'h0004;
   localparam logic [LIMIT_W-1:0] LIM_TAIL_RESET = 16'h0040;
+  localparam logic [LIMIT_W-1:0] LIM_END_RESET = 16'h0140;
 
   typedef enum logic [1:0] {
     KIND_NONE,
@@ -137,6 +139,7 @@ module ost_regs #(
     TARGET_LIM_INL,
     TARGET_LIM_CLAMP,
     TARGET_LIM_TAIL,
+    TARGET_LIM_END,
     TARGET_CMD,
     TARGET_IRQ_STATUS,
     TARGET_IRQ_ENABLE,
@@ -190,6 +193,7 @@ module ost_regs #(
   logic [ENTRY_W-1:0] limit_inl_q;
   logic [ENTRY_W-1:0] limit_clamp_q;
   logic [LIMIT_W-1:0] limit_tail_q;
+  logic [LIMIT_W-1:0] limit_end_q;
   command_status_e command_status_q;
   logic command_refused_q;
   logic [EVENT_W-1:0] irq_status_q;
@@ -242,6 +246,7 @@ module ost_regs #(
   logic [ENTRY_W-1:0] limit_inl_value;
   logic [ENTRY_W-1:0] limit_clamp_value;
   logic [LIMIT_W-1:0] limit_tail_value;
+  logic [LIMIT_W-1:0] limit_end_value;
   logic [EVENT_W-1:0] irq_enable_value;
   logic hist_select_value;
   logic [4:0] table_select_value;
@@ -304,6 +309,7 @@ module ost_regs #(
         ADDR_LIM_INL: target_d = TARGET_LIM_INL;
         ADDR_LIM_CLAMP: target_d = TARGET_LIM_CLAMP;
         ADDR_LIM_TAIL: target_d = TARGET_LIM_TAIL;
+        ADDR_LIM_END: target_d = TARGET_LIM_END;
         ADDR_CMD: target_d = TARGET_CMD;
         ADDR_IRQ_STATUS: target_d = TARGET_IRQ_STATUS;
         ADDR_IRQ_ENABLE: target_d = TARGET_IRQ_ENABLE;
@@ -389,6 +395,7 @@ module ost_regs #(
   assign limit_inl_value = ENTRY_W'(merge(32'(limit_inl_q), pwdata, pstrb));
   assign limit_clamp_value = ENTRY_W'(merge(32'(limit_clamp_q), pwdata, pstrb));
   assign limit_tail_value = LIMIT_W'(merge(32'(limit_tail_q), pwdata, pstrb));
+  assign limit_end_value = LIMIT_W'(merge(32'(limit_end_q), pwdata, pstrb));
   assign irq_enable_value = EVENT_W'(merge(32'(irq_enable_q), pwdata, pstrb));
   assign hist_select_value = 1'(merge(32'(hist_select_q), pwdata, pstrb));
   assign table_select_value = 5'(merge(32'(table_select_q), pwdata, pstrb));
@@ -409,8 +416,7 @@ module ost_regs #(
     refused = 1'b0;
     case (target_q)
       TARGET_CTRL: begin
-        refused = ctrl_value[CTRL_MODE] ||
-            (ctrl_value[CTRL_START] && (seq_busy || ctrl_value[CTRL_CAL_RESET]));
+        refused = ctrl_value[CTRL_START] && (seq_busy || ctrl_value[CTRL_CAL_RESET]);
       end
       TARGET_RECORD_LOG2: begin
         refused = record_log2_value < RECORD_LOG2_MIN || record_log2_value > RECORD_LOG2_MAX;
@@ -443,6 +449,7 @@ module ost_regs #(
       limit_inl_q <= LIM_INL_RESET;
       limit_clamp_q <= LIM_CLAMP_RESET;
       limit_tail_q <= LIM_TAIL_RESET;
+      limit_end_q <= LIM_END_RESET;
       irq_enable_q <= '0;
       hist_select_q <= 1'b0;
       table_select_q <= '0;
@@ -473,6 +480,7 @@ module ost_regs #(
         TARGET_LIM_INL: limit_inl_q <= limit_inl_value;
         TARGET_LIM_CLAMP: limit_clamp_q <= limit_clamp_value;
         TARGET_LIM_TAIL: limit_tail_q <= limit_tail_value;
+        TARGET_LIM_END: limit_end_q <= limit_end_value;
         TARGET_IRQ_ENABLE: irq_enable_q <= irq_enable_value;
         TARGET_HIST_SEL: hist_select_q <= hist_select_value;
         TARGET_TABLE_SEL: table_select_q <= TABLE_W'(table_select_value);
@@ -618,6 +626,7 @@ module ost_regs #(
     cfg.limit_inl = limit_inl_q;
     cfg.limit_clamp = limit_clamp_q;
     cfg.limit_tail = limit_tail_q;
+    cfg.limit_end = limit_end_q;
   end
 
   // read words
@@ -682,6 +691,7 @@ module ost_regs #(
       ADDR_LIM_INL: read_value = 32'(limit_inl_q);
       ADDR_LIM_CLAMP: read_value = 32'(limit_clamp_q);
       ADDR_LIM_TAIL: read_value = 32'(limit_tail_q);
+      ADDR_LIM_END: read_value = 32'(limit_end_q);
       ADDR_CMD: read_value = '0;
       ADDR_CMD_STATUS: begin
         read_value[3:0] = status_update ? status_code : command_status_q;

@@ -24,6 +24,7 @@
 #define OST_LIM_INL            0x050u
 #define OST_LIM_CLAMP          0x054u
 #define OST_LIM_TAIL           0x058u
+#define OST_LIM_END            0x05Cu
 #define OST_CMD                0x060u
 #define OST_CMD_STATUS         0x064u
 #define OST_STATUS             0x070u
@@ -72,6 +73,7 @@
 #define OST_LIM_INL_RESET            0x0080u
 #define OST_LIM_CLAMP_RESET          0x0004u
 #define OST_LIM_TAIL_RESET           0x0040u
+#define OST_LIM_END_RESET            0x0140u
 
 /* PARAMS */
 #define OST_PARAMS_LANES_SHIFT       0u
