@@ -5,7 +5,9 @@ module ost_regs_checker (
     input logic psel,
     input logic penable,
     input logic pwrite,
+    input logic [1:0] ctrl_write_bits,
     input logic [3:0] pstrb,
+    input logic [31:0] prdata,
     input logic pready,
     input logic pslverr,
     input logic irq,
@@ -24,18 +26,34 @@ module ost_regs_checker (
     input logic hist_request,
     input logic hist_select,
     input logic [15:0] hist_bin,
-    input logic hist_done
+    input logic hist_done,
+    input ost_pkg::cal_mode_e mode,
+    input logic [31:0] ack_timeout,
+    input logic cal_req,
+    input logic cal_ack_sync
 );
 
   logic register_address;
   logic ctrl_address;
   logic cmd_address;
+  logic ack_timeout_address;
+  logic front_end_address;
   logic write_done;
+  logic [1:0] front_end_q;
 
   assign register_address = paddr[15:14] == 2'b00;
   assign ctrl_address = {paddr, 2'b00} == 16'h008;
   assign cmd_address = {paddr, 2'b00} == 16'h060;
+  assign ack_timeout_address = {paddr, 2'b00} == 16'h030;
+  assign front_end_address = {paddr, 2'b00} == 16'h074;
   assign write_done = psel && penable && pwrite && pready && !pslverr;
+
+  // FRONT_END as it stood in the setup phase
+  always_ff @(posedge clk) begin
+    if (psel && !penable) begin
+      front_end_q <= {cal_ack_sync, cal_req};
+    end
+  end
 
   // APB
   ready_only_in_access :
@@ -96,6 +114,31 @@ module ost_regs_checker (
   never_start_with_reset :
   assert property (@(posedge clk) disable iff (!rst_n) !(start && cal_reset));
 
+  // calibration sine handshake settings
+  mode_from_ctrl_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      mode
+  ) |-> $past(
+      write_done && ctrl_address
+  ));
+
+  ack_timeout_from_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      ack_timeout
+  ) |-> $past(
+      write_done && ack_timeout_address
+  ));
+
+  absolute_mode_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      psel && penable && pwrite && pready && ctrl_address && pstrb[0] && ctrl_write_bits[1] &&
+      !ctrl_write_bits[0] |-> !pslverr ##1 mode == ost_pkg::MODE_ABSOLUTE);
+
+  front_end_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      psel && penable && !pwrite && pready && front_end_address |->
+      !pslverr && prdata == {30'b0, front_end_q});
+
   // interrupt
   irq_registered :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -113,7 +156,9 @@ bind ost_regs ost_regs_checker u_regs_checker (
     .psel(psel),
     .penable(penable),
     .pwrite(pwrite),
+    .ctrl_write_bits({pwdata[4], pwdata[0]}),
     .pstrb(pstrb),
+    .prdata(prdata),
     .pready(pready),
     .pslverr(pslverr),
     .irq(irq),
@@ -141,5 +186,9 @@ bind ost_regs ost_regs_checker u_regs_checker (
     .hist_request(hist_host.request),
     .hist_select(hist_host.select_reference),
     .hist_bin(16'(hist_host.bin)),
-    .hist_done(hist_host.done)
+    .hist_done(hist_host.done),
+    .mode(cfg.mode),
+    .ack_timeout(cfg.ack_timeout),
+    .cal_req(cal_req),
+    .cal_ack_sync(cal_ack_sync)
 );

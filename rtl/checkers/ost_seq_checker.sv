@@ -18,6 +18,17 @@ module ost_seq_checker #(
     input logic commit_done,
     input logic [$clog2(LANES)-1:0] commit_lane,
     input logic [$clog2(LANES)-1:0] lane,
+    input ost_pkg::result_e result,
+    input logic cal_done,
+    input logic cal_refused,
+    input ost_pkg::cal_mode_e mode,
+    input logic [31:0] ack_timeout,
+    input logic cal_req,
+    input logic cal_ack_sync,
+    input logic gate,
+    input logic eligible_word,
+    input logic [ost_pkg::COUNT_W-1:0] eligible,
+    input logic [ost_pkg::LOG2_W-1:0] record_log2,
     input logic record_open,
     input logic clear,
     input logic clear_busy,
@@ -26,21 +37,238 @@ module ost_seq_checker #(
     input logic build_start,
     input logic build_done,
     input ost_pkg::result_e build_result,
+    input logic solve_curve_start,
+    input logic build_curve_start,
+    input logic solve_curve_done,
+    input logic build_curve_done,
     input logic curve_clear
 );
 
   import ost_pkg::*;
 
+  localparam int unsigned WINDOW = 2 * ACK_GUARD + 1;
+  // cycles from the last eligible word's slot to the fall of cal_req, from the 32 cycles after
+  // the word is presented less the 18 it takes to leave the guard delay line
+  localparam int unsigned REQUEST_FALL = 2 * ACK_GUARD - (ACK_GUARD + 2);
+
   logic host_table_command;
   logic schedule_op;
+
+  // calibration start and mode, found from the state and the events alone
+  logic state_was_clear_q;
+  logic ended_q;
+  logic start;
+  cal_mode_e mode_q;
+  logic [31:0] timeout_q;
+  logic absolute;
+
+  // handshake model
+  logic [WINDOW-2:0] ack_history_q;
+  logic cal_req_q;
+  logic cal_ack_q;
+  logic requested_q;
+  logic waiting;
+  logic [COUNT_W-1:0] record_mask;
+  logic record_full;
+  logic last_word;
+  logic watched;
+  logic restart;
+  logic [32:0] since_q;
+  logic [32:0] elapsed;
+  logic timer_due;
+
+  // curve passes
+  logic solve_pending_q;
+  logic build_pending_q;
+  logic curve_ended;
+  logic curve_complete_q;
 
   assign host_table_command = |host_commands;
   assign schedule_op = op == TABLE_OP_BUILD_CLAIM || op == TABLE_OP_BUILD_FAIL ||
       op == TABLE_OP_ARM_BUILD;
 
+  // calibration start
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_was_clear_q <= 1'b0;
+      ended_q <= 1'b0;
+      mode_q <= MODE_RELATIVE;
+      timeout_q <= '0;
+    end else begin
+      state_was_clear_q <= state == SEQ_CLEAR;
+      ended_q <= cal_done || cal_refused;
+      if (start) begin
+        mode_q <= mode;
+        timeout_q <= ack_timeout;
+      end
+    end
+  end
+
+  assign start = state == SEQ_CLEAR && (!state_was_clear_q || ended_q);
+  assign absolute = mode_q == MODE_ABSOLUTE && state != SEQ_IDLE && !start;
+
+  // handshake model
+  always_comb begin
+    for (int bit_index = 0; bit_index < COUNT_W; bit_index++) begin
+      record_mask[bit_index] = record_log2 <= LOG2_W'(bit_index);
+    end
+  end
+
+  assign record_full = state == SEQ_ACCUMULATE && |(eligible & record_mask);
+  assign last_word   = eligible_word && |((eligible + COUNT_W'(1)) & record_mask);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ack_history_q <= '0;
+      cal_req_q <= 1'b0;
+      cal_ack_q <= 1'b0;
+      requested_q <= 1'b0;
+    end else begin
+      ack_history_q <= {ack_history_q[WINDOW-3:0], cal_ack_sync};
+      cal_req_q <= cal_req;
+      cal_ack_q <= cal_ack_sync;
+      if (start) begin
+        requested_q <= 1'b0;
+      end else if (cal_req) begin
+        requested_q <= 1'b1;
+      end
+    end
+  end
+
+  // waiting for ack low, then for eligible words until the record is full
+  assign waiting = (start ? mode == MODE_ABSOLUTE : absolute) && !requested_q && !cal_req &&
+      state == SEQ_CLEAR;
+  assign watched = waiting || (cal_req && !record_full);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_q <= '0;
+    end else if (elapsed != '1) begin
+      since_q <= elapsed + 33'd1;
+    end
+  end
+
+  // cycles since the later of the start, the rise of cal_req and the last eligible word
+  assign restart   = start || (cal_req && !cal_req_q) || eligible_word;
+  assign elapsed   = restart ? '0 : since_q;
+  assign timer_due = watched && !start && timeout_q != '0 && elapsed == 33'(timeout_q);
+
+  request_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !cal_req);
+
+  request_low_after_cal_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(cal_reset) |-> !cal_req);
+
+  request_rises_on_ack_low :
+  assert property (@(posedge clk) disable iff (!rst_n) cal_req && !cal_req_q |-> !cal_ack_q);
+
+  request_only_in_absolute :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cal_req |-> absolute && state inside {SEQ_CLEAR, SEQ_ACCUMULATE});
+
+  record_only_with_request :
+  assert property (@(posedge clk) disable iff (!rst_n) record_open && !$past(
+      record_open
+  ) && absolute |-> cal_req);
+
+  gate_is_guard_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      absolute && record_open |-> gate == (cal_ack_sync && &ack_history_q));
+
+  request_falls_after_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      absolute && last_word |-> ##[1:REQUEST_FALL] !cal_req);
+
+  // every wait ends within ACK_TIMEOUT, by the handshake or with ACK_TIMEOUT
+  wait_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      watched && !start && timeout_q != '0 |-> elapsed <= 33'(timeout_q));
+
+  ack_high_times_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      timer_due && (waiting ? cal_ack_sync : 1'b1) && !cal_reset |->
+      cal_refused ##1 result == RESULT_ACK_TIMEOUT && !cal_req);
+
+  ack_timeout_only_when_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cal_refused && !cal_reset ##1 result == RESULT_ACK_TIMEOUT |-> $past(
+      timer_due
+  ));
+
+  // curve pass
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      solve_pending_q  <= 1'b0;
+      build_pending_q  <= 1'b0;
+      curve_complete_q <= 1'b0;
+    end else begin
+      if (solve_curve_start) begin
+        solve_pending_q <= 1'b1;
+      end else if (solve_curve_done) begin
+        solve_pending_q <= 1'b0;
+      end
+      if (build_curve_start) begin
+        build_pending_q <= 1'b1;
+      end else if (build_curve_done) begin
+        build_pending_q <= 1'b0;
+      end
+      if (start || build_start) begin
+        curve_complete_q <= 1'b0;
+      end else if (curve_ended) begin
+        curve_complete_q <= 1'b1;
+      end
+    end
+  end
+
+  assign curve_ended = (solve_pending_q || build_pending_q) &&
+      (!solve_pending_q || solve_curve_done) && (!build_pending_q || build_curve_done);
+
+  curve_starts_together :
+  assert property (@(posedge clk) disable iff (!rst_n) solve_curve_start == build_curve_start);
+
+  curve_start_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) solve_curve_start |=> !solve_curve_start);
+
+  curve_after_absolute_build :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      solve_curve_start |-> absolute && state == SEQ_CURVE && !cal_reset &&
+      $past(
+      build_done && build_result == RESULT_OK
+  ));
+
+  curve_follows_absolute_build :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == SEQ_SOLVE && !build_start && build_done && build_result == RESULT_OK &&
+      absolute && !cal_reset |=> cal_reset || solve_curve_start);
+
+  curve_state_in_absolute :
+  assert property (@(posedge clk) disable iff (!rst_n) state == SEQ_CURVE |-> absolute);
+
+  curve_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      solve_curve_start |-> !solve_pending_q && !build_pending_q);
+
+  arm_after_curve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op == TABLE_OP_ARM_BUILD && absolute |->
+      curve_complete_q && !solve_pending_q && !build_pending_q);
+
+  arm_right_after_curve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      curve_ended && state == SEQ_CURVE && !cal_reset |=> cal_reset || op == TABLE_OP_ARM_BUILD);
+
+  // a clear would overwrite the histograms that a curve pass reads
+  no_clear_in_curve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear |-> !solve_pending_q && !build_pending_q);
+
+  curve_clear_when_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      curve_clear |-> !busy && !solve_pending_q && !build_pending_q);
+
   // state
   state_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) state inside {[SEQ_IDLE : SEQ_WAIT_COMMIT]});
+  assert property (@(posedge clk) disable iff (!rst_n) state inside {[SEQ_IDLE : SEQ_CURVE]});
 
   idle_when_not_busy :
   assert property (@(posedge clk) disable iff (!rst_n) !busy |-> state == SEQ_IDLE);
@@ -86,12 +314,12 @@ module ost_seq_checker #(
 
   arm_after_build :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state == SEQ_SOLVE && !build_start && build_done && build_result == RESULT_OK && !cal_reset
-      |=> cal_reset || op == TABLE_OP_ARM_BUILD);
+      state == SEQ_SOLVE && !build_start && build_done && build_result == RESULT_OK &&
+      !absolute && !cal_reset |=> cal_reset || op == TABLE_OP_ARM_BUILD);
 
   arm_only_after_build :
   assert property (@(posedge clk) disable iff (!rst_n) op == TABLE_OP_ARM_BUILD |-> $past(
-      build_done && build_result == RESULT_OK
+      absolute ? curve_ended : build_done && build_result == RESULT_OK
   ));
 
   arm_from_build :
@@ -167,6 +395,17 @@ bind ost_seq ost_seq_checker #(
     .commit_done(table_ctrl.commit_done),
     .commit_lane(table_ctrl.commit_lane),
     .lane(lane),
+    .result(result),
+    .cal_done(events.cal_done),
+    .cal_refused(events.cal_refused),
+    .mode(cfg.mode),
+    .ack_timeout(cfg.ack_timeout),
+    .cal_req(cal_req),
+    .cal_ack_sync(cal_ack_sync),
+    .gate(hist_ctrl.gate),
+    .eligible_word(hist_ctrl.eligible_word),
+    .eligible(hist_ctrl.eligible),
+    .record_log2(hist_ctrl.record_log2),
     .record_open(hist_ctrl.record_open),
     .clear(hist_ctrl.clear),
     .clear_busy(hist_ctrl.clear_busy),
@@ -175,5 +414,9 @@ bind ost_seq ost_seq_checker #(
     .build_start(build_ctrl.start),
     .build_done(build_ctrl.done),
     .build_result(build_ctrl.result),
+    .solve_curve_start(solve_ctrl.curve_start),
+    .build_curve_start(build_ctrl.curve_start),
+    .solve_curve_done(solve_ctrl.curve_done),
+    .build_curve_done(build_ctrl.curve_done),
     .curve_clear(build_ctrl.curve_clear)
 );
