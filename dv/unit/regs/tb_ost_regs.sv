@@ -380,11 +380,48 @@ module tb_ost_regs;
   int unsigned clears;
   int unsigned records;
 
+  // In absolute tests the record counts eligible words: words come at random, and a word is
+  // eligible when the gate is high, as it leaves the guard delay line of ost_hist.
+  bit absolute_bench;
+  int unsigned word_percent;
+  logic word_now;
+  logic eligible_now;
+  logic [COUNT_W-1:0] eligible_q;
+  logic [COUNT_W-1:0] record_size;
+  logic record_full_model;
+  logic [2:0] full_history_q;
+  logic eligible_done;
+  int unsigned eligible_words;
+
+  always @(negedge clk) word_now = $urandom_range(1, 100) <= word_percent;
+
+  assign record_size = COUNT_W'(1) << hist_ctrl.record_log2;
+  assign record_full_model = eligible_q >= record_size;
+  assign eligible_now = word_now && hist_ctrl.record_open && hist_ctrl.gate && !record_full_model &&
+      clear_count_q == 0;
+  assign eligible_done = record_full_model && full_history_q[2];
+
+  always @(posedge clk) begin
+    if (!rst_n || hist_ctrl.clear) begin
+      eligible_q <= '0;
+      full_history_q <= '0;
+    end else begin
+      full_history_q <= {full_history_q[1:0], record_full_model};
+      if (hist_ctrl.eligible_word) begin
+        eligible_q <= eligible_q + 1'b1;
+        eligible_words++;
+      end
+    end
+  end
+
+
   assign hist_ctrl.clear_busy = clear_count_q != 0;
   assign hist_ctrl.init_busy = init_q;
-  assign hist_ctrl.record_done = hist_ctrl.record_open && record_count_q == record_length;
+  assign hist_ctrl.record_done = absolute_bench ? eligible_done :
+      hist_ctrl.record_open && record_count_q == record_length;
   assign hist_ctrl.accepted = accepted_q;
-  assign hist_ctrl.eligible = accepted_q + 33'd5;
+  assign hist_ctrl.eligible = absolute_bench ? eligible_q : accepted_q + 33'd5;
+  assign hist_ctrl.eligible_word = absolute_bench && eligible_now;
   assign hist_ctrl.overrange = 33'h1_0000_0007;
   assign hist_host.done = hist_done_q;
   assign hist_host.rdata = hist_rdata_q;
@@ -458,6 +495,59 @@ module tb_ost_regs;
   logic curve_valid_q;
   assign build_ctrl.curve_valid = curve_valid_q;
 
+  // curve passes, which run to their end whatever the calibration reset does
+  int unsigned solve_curve_latency;
+  int unsigned build_curve_latency;
+  int unsigned solve_curve_wait_q;
+  int unsigned build_curve_wait_q;
+  logic solve_curve_done_q;
+  logic build_curve_done_q;
+  int unsigned curve_passes;
+  int unsigned curve_clears_in_pass;
+  int unsigned last_curve_done_cycle;
+
+  assign solve_ctrl.curve_done = solve_curve_done_q;
+  assign build_ctrl.curve_done = build_curve_done_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      solve_curve_wait_q <= 0;
+      build_curve_wait_q <= 0;
+      solve_curve_done_q <= 1'b0;
+      build_curve_done_q <= 1'b0;
+    end else begin
+      solve_curve_done_q <= solve_curve_wait_q == 1;
+      build_curve_done_q <= build_curve_wait_q == 1;
+      if (solve_curve_wait_q != 0) solve_curve_wait_q <= solve_curve_wait_q - 1;
+      if (build_curve_wait_q != 0) build_curve_wait_q <= build_curve_wait_q - 1;
+      if (solve_ctrl.curve_start != build_ctrl.curve_start) begin
+        fail("curve passes started apart");
+      end
+      if (solve_ctrl.curve_start) begin
+        curve_passes++;
+        if (solve_curve_wait_q != 0 || build_curve_wait_q != 0 || solve_curve_done_q ||
+            build_curve_done_q) begin
+          fail("curve pass started during a curve pass");
+        end
+        if (spare_state_q != SPARE_BUILD) begin
+          fail("curve pass without the spare in BUILD");
+        end
+        solve_curve_wait_q <= solve_curve_latency;
+        build_curve_wait_q <= build_curve_latency;
+      end
+      if (solve_curve_done_q || build_curve_done_q) begin
+        last_curve_done_cycle <= cycle;
+      end
+      if (hist_ctrl.clear && (solve_curve_wait_q != 0 || build_curve_wait_q != 0 ||
+                              solve_curve_done_q || build_curve_done_q)) begin
+        fail("histogram clear during a curve pass");
+      end
+      if (build_ctrl.curve_clear && (solve_curve_wait_q != 0 || build_curve_wait_q != 0)) begin
+        curve_clears_in_pass++;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       stats_wait_q  <= 0;
@@ -516,7 +606,13 @@ module tb_ost_regs;
     if (!rst_n) begin
       arm_due_q <= 1'b0;
     end else begin
-      arm_due_q <= build_done_q && build_ctrl.result == RESULT_OK && !table_ctrl.cal_reset;
+      if (absolute_bench) begin
+        arm_due_q <= seq_state == SEQ_CURVE && !table_ctrl.cal_reset &&
+            ((solve_curve_done_q && (build_curve_done_q || build_curve_wait_q == 0)) ||
+             (build_curve_done_q && solve_curve_wait_q == 0));
+      end else begin
+        arm_due_q <= build_done_q && build_ctrl.result == RESULT_OK && !table_ctrl.cal_reset;
+      end
       if (table_ctrl.op == TABLE_OP_BUILD_DONE) begin
         fail("BUILD_DONE issued");
       end
@@ -543,7 +639,77 @@ module tb_ost_regs;
   assign ingress_ctrl.word_index = word_index_q;
   assign ingress_ctrl.record_index = 48'hABCD_0123_4567;
   assign ingress_ctrl.record_started = 1'b0;
-  assign cal_ack_sync = 1'b1;
+
+  // front end: cal_ack after the synchronizer, either held at a level or following cal_req
+  typedef enum {
+    ACK_LEVEL,
+    ACK_FOLLOW,
+    ACK_TOGGLE
+  } ack_source_e;
+
+  ack_source_e ack_source;
+  bit ack_level;
+  int unsigned ack_delay;
+  int unsigned ack_toggle_period;
+  bit ack_pause;
+  logic [255:0] request_history_q;
+  int unsigned toggle_count_q;
+  logic toggle_q;
+  int unsigned request_rises;
+  int unsigned request_rise_cycle;
+  int unsigned request_fall_cycle;
+  int unsigned state_clear_cycle;
+  int unsigned refused_cycle;
+  int unsigned last_eligible_cycle;
+  logic cal_req_q;
+  seq_state_e state_q;
+
+  always_comb begin
+    case (ack_source)
+      ACK_FOLLOW: cal_ack_sync = request_history_q[ack_delay] && !ack_pause;
+      ACK_TOGGLE: cal_ack_sync = toggle_q;
+      default: cal_ack_sync = ack_level;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      request_history_q <= '0;
+      toggle_count_q <= 0;
+      toggle_q <= 1'b0;
+      cal_req_q <= 1'b0;
+      state_q <= SEQ_IDLE;
+    end else begin
+      request_history_q <= {request_history_q[254:0], cal_req};
+      if (toggle_count_q + 1 >= ack_toggle_period) begin
+        toggle_count_q <= 0;
+        toggle_q <= !toggle_q;
+      end else begin
+        toggle_count_q <= toggle_count_q + 1;
+      end
+      cal_req_q <= cal_req;
+      state_q   <= seq_state;
+      if (cal_req && !cal_req_q) begin
+        request_rises++;
+        request_rise_cycle <= cycle;
+        if (!absolute_bench) begin
+          fail("cal_req rises in relative mode");
+        end
+      end
+      if (!cal_req && cal_req_q) begin
+        request_fall_cycle <= cycle;
+      end
+      if (seq_state == SEQ_CLEAR && state_q != SEQ_CLEAR) begin
+        state_clear_cycle <= cycle;
+      end
+      if (seq_events.cal_refused) begin
+        refused_cycle <= cycle;
+      end
+      if (hist_ctrl.eligible_word) begin
+        last_eligible_cycle <= cycle;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -755,6 +921,7 @@ module tb_ost_regs;
     add_field(16'h050, 32'h0000_FFFF, 32'h0080);
     add_field(16'h054, 32'h0000_FFFF, 32'h0004);
     add_field(16'h058, 32'h0000_FFFF, 32'h0040);
+    add_field(16'h05C, 32'h0000_FFFF, 32'h0140);
     add_field(16'h0F4, 32'h0000_003F, 32'h0);
     add_field(16'h100, 32'h0000_0001, 32'h0);
     add_field(16'h104, 32'h0000_001F, 32'h0);
@@ -766,7 +933,6 @@ module tb_ost_regs;
 
   function automatic bit model_refuses(input logic [15:0] address, input logic [31:0] value);
     case (address)
-      16'h008: return value[4] == 1'b1;
       16'h010: return value[5:0] < 10 || value[5:0] > 32;
       16'h014: return value[15:0] == 0;
       16'h104: return value[4:0] > 16;
@@ -808,6 +974,7 @@ module tb_ost_regs;
     expect_equal("cfg.limit_inl", cfg.limit_inl, model[16'h050]);
     expect_equal("cfg.limit_clamp", cfg.limit_clamp, model[16'h054]);
     expect_equal("cfg.limit_tail", cfg.limit_tail, model[16'h058]);
+    expect_equal("cfg.limit_end", cfg.limit_end, model[16'h05C]);
     for (int slot = 0; slot < LANES; slot++) begin
       expect_equal($sformatf("order_pending[%0d]", slot), ingress_ctrl.order_pending[slot],
                    model[slot<8?16'h018 : 16'h01C][4*(slot%8)+:4]);
@@ -923,7 +1090,6 @@ module tb_ost_regs;
     logic [15:0] unknown[] = '{
         16'h034,
         16'h03C,
-        16'h05C,
         16'h068,
         16'h06C,
         16'h078,
@@ -952,8 +1118,8 @@ module tb_ost_regs;
     write_register(16'h014, 32'h0, 1'b1);
     write_register(16'h104, 32'd17, 1'b1);
     write_register(16'h104, 32'd31, 1'b1);
-    write_register(16'h008, 32'h10, 1'b1);
     write_register(16'h008, 32'h9, 1'b1);
+    write_register(16'h008, 32'h19, 1'b1);
     check_register(16'h010, model[16'h010]);
     check_register(16'h014, model[16'h014]);
     check_register(16'h104, model[16'h104]);
@@ -961,6 +1127,12 @@ module tb_ost_regs;
     if (seq_busy) begin
       fail("a refused start started a round");
     end
+
+    // absolute mode is accepted, and STOP and CAL_RESET read back as 0
+    write_register(16'h008, 32'h1A);
+    check_register(16'h008, 32'h10);
+    write_register(16'h008, 32'h0);
+    check_register(16'h008, model[16'h008]);
 
     // a seed of 0 through one byte lane only
     write_register(16'h014, 32'h0, 1'b0, 4'b0001);
@@ -1525,12 +1697,239 @@ module tb_ost_regs;
     select_enable = 1'b1;
   endtask
 
+
+  // absolute mode: one lane in absolute mode with the front end following cal_req
+  task automatic absolute_setup(input int unsigned timeout, input logic [15:0] mask);
+    plan(RESULT_OK, RESULT_OK);
+    select_enable = 1'b1;
+    absolute_bench = 1'b1;
+    word_percent = 80;
+    ack_source = ACK_FOLLOW;
+    ack_delay = 40;
+    ack_pause = 1'b0;
+    solve_curve_latency = 60;
+    build_curve_latency = 90;
+    write_register(16'h030, timeout);
+    write_register(16'h010, 32'd10);
+    write_register(16'h00C, 32'(mask));
+  endtask
+
+  task automatic absolute_done();
+    absolute_bench = 1'b0;
+    ack_source = ACK_LEVEL;
+    ack_level = 1'b1;
+    write_register(16'h008, 32'h0);
+    write_register(16'h030, 32'h0100_0000);
+    write_register(16'h010, 32'd30);
+    model[16'h008] = 32'h0;
+    model[16'h010] = 32'd30;
+    model[16'h030] = 32'h0100_0000;
+  endtask
+
+  task automatic test_absolute_round();
+    int unsigned passes_before = curve_passes;
+    int unsigned arms_before = arms;
+    int unsigned rises_before = request_rises;
+    int unsigned curve_cycles = 0;
+    absolute_setup(5000, 16'h0041);
+    write_register(16'h008, 32'h11);
+    fork
+      begin
+        wait_state(SEQ_CURVE, 8000);
+        while (seq_state == SEQ_CURVE) begin
+          @(posedge clk);
+          curve_cycles++;
+        end
+      end
+      wait_idle();
+    join
+    expect_outcomes('{'{0, RESULT_OK}, '{6, RESULT_OK}});
+    expect_equal("curve passes", curve_passes - passes_before, 2);
+    expect_equal("arms", arms - arms_before, 2);
+    expect_equal("cal_req rises", request_rises - rises_before, 2);
+    // the longer pass ends, and the arming is in the cycle after
+    expect_equal("cycles in CURVE", curve_cycles, build_curve_latency + 2);
+    if (request_fall_cycle <= last_eligible_cycle ||
+        request_fall_cycle > last_eligible_cycle + 14) begin
+      fail($sformatf(
+           "cal_req falls %0d cycles after the last eligible word",
+           request_fall_cycle - last_eligible_cycle
+           ));
+    end
+    check_register(16'h074, 32'h0, 32'h1);
+    check_register(16'h008, 32'h10);
+
+    // the solver's pass is the longer one
+    solve_curve_latency = 120;
+    build_curve_latency = 7;
+    write_register(16'h00C, 32'h0002);
+    write_register(16'h008, 32'h11);
+    wait_idle();
+    expect_outcomes('{'{1, RESULT_OK}});
+    absolute_done();
+  endtask
+
+  // step 1: ack still high at s + ACK_TIMEOUT
+  task automatic test_absolute_ack_high();
+    int unsigned rises_before = request_rises;
+    absolute_setup(100, 16'h0008);
+    ack_source = ACK_LEVEL;
+    ack_level  = 1'b1;
+    write_register(16'h008, 32'h11);
+    wait_idle();
+    expect_outcomes('{'{3, RESULT_ACK_TIMEOUT}});
+    expect_equal("cycles to ACK_TIMEOUT", refused_cycle - state_clear_cycle, 100);
+    expect_equal("cal_req rises", request_rises - rises_before, 0);
+    check_register(16'h074, 32'h2);
+
+    // ack falls in the last cycle of the wait
+    fork
+      write_register(16'h008, 32'h11);
+      begin
+        wait_state(SEQ_CLEAR);
+        wait_cycles(99);
+        @(negedge clk);
+        ack_level = 1'b0;
+      end
+    join
+    wait_cycles(5);
+    expect_equal("cal_req after a late ack fall", cal_req, 1);
+    write_register(16'h008, 32'h8);
+    wait_cycles(2);
+    expect_outcomes('{'{3, RESULT_RESET_ABORT}});
+    expect_equal("cal_req after the calibration reset", cal_req, 0);
+
+    // ACK_TIMEOUT of 0 waits for good
+    write_register(16'h030, 32'h0);
+    ack_level = 1'b1;
+    write_register(16'h008, 32'h11);
+    wait_cycles(3000);
+    expect_equal("SEQ_STATE with the timeout off", seq_state, SEQ_CLEAR);
+    ack_source = ACK_FOLLOW;
+    wait_idle();
+    expect_outcomes('{'{3, RESULT_OK}});
+    absolute_done();
+  endtask
+
+  // progress timer: no ack after the request, an ack too short for the guard window, a pause
+  task automatic test_absolute_progress();
+    absolute_setup(600, 16'h0010);
+    ack_source = ACK_LEVEL;
+    ack_level  = 1'b0;
+    write_register(16'h008, 32'h11);
+    wait_idle();
+    expect_outcomes('{'{4, RESULT_ACK_TIMEOUT}});
+    expect_equal("cycles from cal_req to ACK_TIMEOUT", refused_cycle - request_rise_cycle, 600);
+    expect_equal("cal_req fall after ACK_TIMEOUT", request_fall_cycle, refused_cycle + 1);
+
+    ack_source = ACK_TOGGLE;
+    ack_toggle_period = 20;
+    write_register(16'h008, 32'h11);
+    wait_idle();
+    expect_outcomes('{'{4, RESULT_ACK_TIMEOUT}});
+    expect_equal("cycles from cal_req with a fast toggle", refused_cycle - request_rise_cycle, 600);
+
+    // a pause shorter than the timeout, then one longer, counted from the last eligible word
+    ack_source = ACK_FOLLOW;
+    fork
+      write_register(16'h008, 32'h11);
+      begin
+        wait_state(SEQ_ACCUMULATE, 4000);
+        while (eligible_q < 300) @(posedge clk);
+        @(negedge clk);
+        ack_pause = 1'b1;
+        wait_cycles(400);
+        @(negedge clk);
+        ack_pause = 1'b0;
+      end
+    join
+    wait_idle();
+    expect_outcomes('{'{4, RESULT_OK}});
+    fork
+      write_register(16'h008, 32'h11);
+      begin
+        wait_state(SEQ_ACCUMULATE, 4000);
+        while (eligible_q < 300) @(posedge clk);
+        @(negedge clk);
+        ack_pause = 1'b1;
+      end
+    join
+    wait_idle();
+    ack_pause = 1'b0;
+    expect_outcomes('{'{4, RESULT_ACK_TIMEOUT}});
+    expect_equal("cycles from the last eligible word", refused_cycle - last_eligible_cycle, 600);
+    absolute_done();
+  endtask
+
+  // a calibration reset in the curve pass: the pass runs on and the next clear waits for it
+  task automatic test_absolute_curve_reset();
+    int unsigned passes_before = curve_passes;
+    absolute_setup(5000, 16'h0020);
+    solve_curve_latency = 300;
+    build_curve_latency = 200;
+    write_register(16'h008, 32'h11);
+    wait_state(SEQ_CURVE, 8000);
+    wait_cycles(20);
+    write_register(16'h008, 32'h8);
+    wait_cycles(2);
+    expect_outcomes('{'{5, RESULT_RESET_ABORT}});
+    expect_equal("spare after a reset in the curve pass", spare_state_q, SPARE_FREE);
+    check_register(16'h070, {20'b0, 4'(RESULT_RESET_ABORT), 8'h50}, 32'h8000_0FFF);
+    write_register(16'h060, 32'h80);
+    check_register(16'h064, {23'b0, 1'b1, 4'b0, 4'd1});
+    wait_cycles(300);
+    write_register(16'h060, 32'h80);
+    check_register(16'h064, 32'h0);
+
+    // a round started at once after the reset clears only after both passes
+    write_register(16'h008, 32'h11);
+    wait_state(SEQ_CURVE, 8000);
+    wait_cycles(5);
+    write_register(16'h008, 32'h8);
+    write_register(16'h008, 32'h11);
+    wait_idle();
+    expect_outcomes('{'{5, RESULT_RESET_ABORT}, '{5, RESULT_OK}});
+    expect_equal("curve passes", curve_passes - passes_before, 3);
+    expect_equal("curve clears during a pass", curve_clears_in_pass, 0);
+    absolute_done();
+  endtask
+
+  // the mode is taken at each calibration's start
+  task automatic test_absolute_mode_sampled();
+    int unsigned passes_before = curve_passes;
+    int unsigned rises_before = request_rises;
+    absolute_setup(5000, 16'h0180);
+    fork
+      write_register(16'h008, 32'h11);
+      begin
+        wait_state(SEQ_ACCUMULATE, 4000);
+        write_register(16'h008, 32'h00);
+      end
+    join
+    while (seq_lane != 8) @(posedge clk);
+    absolute_bench = 1'b0;
+    wait_idle();
+    expect_outcomes('{'{7, RESULT_OK}, '{8, RESULT_OK}});
+    expect_equal("curve passes", curve_passes - passes_before, 1);
+    expect_equal("cal_req rises", request_rises - rises_before, 1);
+    absolute_done();
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
     select_enable = 1'b1;
     build_latency = 10;
     record_length = 30;
+    absolute_bench = 1'b0;
+    word_percent = 100;
+    ack_source = ACK_LEVEL;
+    ack_level = 1'b1;
+    ack_delay = 40;
+    ack_toggle_period = 20;
+    ack_pause = 1'b0;
+    solve_curve_latency = 60;
+    build_curve_latency = 90;
     build_model();
     @(negedge clk);
     psel = 1'b1;
@@ -1584,6 +1983,11 @@ module tb_ost_regs;
     test_reset_in_clear();
     test_continuous();
     test_busy();
+    test_absolute_round();
+    test_absolute_ack_high();
+    test_absolute_progress();
+    test_absolute_curve_reset();
+    test_absolute_mode_sampled();
 
     if (errors == 0) begin
       $display("PASS tb_ost_regs");
