@@ -430,9 +430,9 @@ task automatic test_abs_ack_glitch();
   int lane;
   handshake_setup(lane);
   u_responder.glitch_after = 3000;
-  ack_record(lane, 15, 20_000, "one-cycle glitch");
-  if (model_record_words() != 32768 + 33)
-    fail($sformatf("the glitch cost %0d words, not 33", model_record_words() - 32768));
+  ack_record(lane, 16, 20_000, "one-cycle glitch");
+  if (model_record_words() != 65536 + 33)
+    fail($sformatf("the glitch cost %0d words, not 33", model_record_words() - 65536));
 endtask
 
 task automatic test_abs_ack_drop_return();
@@ -440,7 +440,7 @@ task automatic test_abs_ack_drop_return();
   handshake_setup(lane);
   u_responder.drop_after = 4000;
   u_responder.drop_length = 3000;
-  ack_record(lane, 15, 20_000, "early drop and return");
+  ack_record(lane, 16, 20_000, "early drop and return");
 endtask
 
 task automatic test_abs_ack_drop();
@@ -449,8 +449,8 @@ task automatic test_abs_ack_drop();
   handshake_setup(lane);
   u_responder.drop_after = 4000;
   lfsr_seed = random_seed();
-  start_absolute(16'(1 << lane), 15, lfsr_seed, 0, 6000);
-  expect_ack_timeout(lane, 15, lfsr_seed, 1'b0, "early drop");
+  start_absolute(16'(1 << lane), 16, lfsr_seed, 0, 6000);
+  expect_ack_timeout(lane, 16, lfsr_seed, 1'b0, "early drop");
 endtask
 
 task automatic test_abs_ack_toggle();
@@ -460,8 +460,8 @@ task automatic test_abs_ack_toggle();
   u_responder.toggle_half = 20;
   u_responder.toggle_count = 2000;
   lfsr_seed = random_seed();
-  start_absolute(16'(1 << lane), 15, lfsr_seed, 0, 5000);
-  expect_ack_timeout(lane, 15, lfsr_seed, 1'b0, "cal_ack toggling every 20 cycles");
+  start_absolute(16'(1 << lane), 16, lfsr_seed, 0, 5000);
+  expect_ack_timeout(lane, 16, lfsr_seed, 1'b0, "cal_ack toggling every 20 cycles");
   if (model_eligible() != 0) fail("the model let a word through a 20-cycle window");
 endtask
 
@@ -471,8 +471,8 @@ task automatic test_abs_ack_in_clear();
   handshake_setup(lane);
   u_responder.pulse_length = 1000;
   lfsr_seed = random_seed();
-  start_absolute(16'(1 << lane), 15, lfsr_seed, 0, 8000);
-  expect_ack_timeout(lane, 15, lfsr_seed, 1'b0, "cal_ack up and down within the clear");
+  start_absolute(16'(1 << lane), 16, lfsr_seed, 0, 8000);
+  expect_ack_timeout(lane, 16, lfsr_seed, 1'b0, "cal_ack up and down within the clear");
 endtask
 
 // A slow fall of cal_ack after the first calibration of a round: the second waits for it in step
@@ -488,13 +488,13 @@ task automatic test_abs_ack_slow_fall();
   abs_two_lanes(lanes[0], lanes[1]);
   u_responder.fall_delay = 30_000;
   lfsr_seed = random_seed();
-  start_absolute(16'((1 << lanes[0]) | (1 << lanes[1])), 14, lfsr_seed, 0, 100_000);
-  predict_absolute(lanes[0], 14, lfsr_seed, 1'b1, result);
+  start_absolute(16'((1 << lanes[0]) | (1 << lanes[1])), 16, lfsr_seed, 0, 100_000);
+  predict_absolute(lanes[0], 16, lfsr_seed, 1'b1, result);
   fall = u_responder.request_fall + 30_000;
   abs_next_lane(lanes[1], result, "first of two");
   if (model_ack_level(cycle) == 0) fail("cal_ack already low at the second calibration's start");
   commits = model_commits();
-  predict_absolute(lanes[1], 14, lfsr_seed, 1'b1, result);
+  predict_absolute(lanes[1], 16, lfsr_seed, 1'b1, result);
   if (u_responder.request_rise < fall + 2)
     fail($sformatf("cal_req rose in cycle %0d, ack fell at the port in cycle %0d",
                    u_responder.request_rise, fall));
@@ -504,8 +504,8 @@ task automatic test_abs_ack_slow_fall();
   // the same with a timeout shorter than the fall
   while (model_ack_level(cycle - 1) != 0) @(posedge clk);
   lfsr_seed = random_seed();
-  start_absolute(16'((1 << lanes[0]) | (1 << lanes[1])), 14, lfsr_seed, 0, 8000);
-  predict_absolute(lanes[0], 14, lfsr_seed, 1'b1, result);
+  start_absolute(16'((1 << lanes[0]) | (1 << lanes[1])), 16, lfsr_seed, 0, 8000);
+  predict_absolute(lanes[0], 16, lfsr_seed, 1'b1, result);
   abs_next_lane(lanes[1], result, "first of two");
   requests = u_responder.requests;
   start_cycle = cycle;
@@ -545,28 +545,28 @@ task automatic test_abs_sampled();
   u_responder.drop_after = 4000;
   u_responder.drop_length = 5000;
   lfsr_seed = random_seed();
-  start_absolute(16'((1 << lanes[0]) | (1 << lanes[1])), 14, lfsr_seed, 0, 20_000);
+  start_absolute(16'((1 << lanes[0]) | (1 << lanes[1])), 16, lfsr_seed, 0, 20_000);
   poll_state(SEQ_ACCUMULATE, status);
   reg_write(REG_ACK_TIMEOUT, 3000);
-  predict_absolute(lanes[0], 14, lfsr_seed, 1'b1, result);
+  predict_absolute(lanes[0], 16, lfsr_seed, 1'b1, result);
   abs_next_lane(lanes[1], result, "first of two");
   abs_timeout = 3000;
   wait_idle(status);
   read_wide(REG_RECORD_INDEX_LO, abs_record_index);
-  failure = model_progress_failure(u_responder.request_rise, 3000, abs_record_index, 14);
+  failure = model_progress_failure(u_responder.request_rise, 3000, abs_record_index, 16);
   if (status[11:8] != RESULT_ACK_TIMEOUT || failure < 0)
     fail($sformatf("second of two: RESULT %0d, model failure cycle %0d", status[11:8], failure));
 
   // the mode written during the first calibration makes the second relative
   u_responder.defaults();
   lfsr_seed = random_seed();
-  start_absolute(16'((1 << lanes[0]) | (1 << lanes[1])), 14, lfsr_seed, 0, ABS_TIMEOUT);
+  start_absolute(16'((1 << lanes[0]) | (1 << lanes[1])), 16, lfsr_seed, 0, ABS_TIMEOUT);
   poll_state(SEQ_ACCUMULATE, status);
   reg_write(REG_CTRL, 0);
-  predict_absolute(lanes[0], 14, lfsr_seed, 1'b1, result);
+  predict_absolute(lanes[0], 16, lfsr_seed, 1'b1, result);
   abs_next_lane(lanes[1], result, "absolute first");
   requests = u_responder.requests;
-  predict_calibration(lanes[1], 14, lfsr_seed, result);
+  predict_calibration(lanes[1], 16, lfsr_seed, result);
   wait_idle(status);
   if (u_responder.requests != requests) fail("cal_req rose in the relative calibration");
   if (status[11:8] != 4'(result))
@@ -587,18 +587,18 @@ task automatic test_abs_latency();
   u_responder.latency = 24;
   u_responder.drop_after = 5000;
   u_responder.drop_length = 2000;
-  ack_record(lane, 15, 20_000, "latency 24, cal_ack delayed to match");
+  ack_record(lane, 16, 20_000, "latency 24, cal_ack delayed to match");
   user_words = 0;
-  for (int n = 0; n < 32768; n++) user_words += int'(!u_responder.sine_word(model_eligible_cycle(n)));
+  for (int n = 0; n < 65536; n++) user_words += int'(!u_responder.sine_word(model_eligible_cycle(n)));
   if (user_words != 0) fail($sformatf("%0d user words in a compliant record", user_words));
   for (int code = 0; code < 4096; code++) abs_saved_entries[code] = model_entry(model_map(lane), code);
 
   // cal_ack 24 cycles early at each window's start breaks the 16-cycle rule
   u_responder.compensate = 1'b0;
   u_responder.lead = 0;
-  ack_record(lane, 15, 20_000, "latency 24, cal_ack not delayed");
+  ack_record(lane, 16, 20_000, "latency 24, cal_ack not delayed");
   user_words = 0;
-  for (int n = 0; n < 32768; n++) user_words += int'(!u_responder.sine_word(model_eligible_cycle(n)));
+  for (int n = 0; n < 65536; n++) user_words += int'(!u_responder.sine_word(model_eligible_cycle(n)));
   worst = 0;
   for (int code = 100; code < 3996; code++) begin
     difference = model_entry(model_map(lane), code) - abs_saved_entries[code];
@@ -613,6 +613,7 @@ endtask
 
 // from the last eligible word to arming, or to a refusal, with histogram reads back to back
 task automatic budget_case(input int lane, input bit refuse, output longint elapsed);
+  logic [31:0] status;
   logic [31:0] data;
   bit error;
   longint count;
@@ -625,8 +626,9 @@ task automatic budget_case(input int lane, input bit refuse, output longint elap
   lfsr_seed = random_seed();
   reg_write(REG_IRQ_STATUS, '1);
   reg_write(REG_IRQ_ENABLE, refuse ? 32'h2 : 32'h4);
-  start_absolute(16'(1 << lane), 14, lfsr_seed, 0, ABS_TIMEOUT);
-  do read_wide(REG_ELIGIBLE_LO, count); while (count < 16384);
+  start_absolute(16'(1 << lane), 16, lfsr_seed, 0, ABS_TIMEOUT);
+  poll_state(SEQ_ACCUMULATE, status);
+  do read_wide(REG_ELIGIBLE_LO, count); while (count < 65536);
 
   // the last words reach the histograms 18 cycles after they are presented
   wait_cycles(24);
@@ -638,7 +640,7 @@ task automatic budget_case(input int lane, input bit refuse, output longint elap
     if (reads > 8000) break;
   end
   read_wide(REG_RECORD_INDEX_LO, abs_record_index);
-  result = model_calibrate_absolute(abs_record_index, 14, lane, lfsr_seed, 1, 1);
+  result = model_calibrate_absolute(abs_record_index, 16, lane, lfsr_seed, 1, 1);
   last = model_last_eligible_cycle();
   if (refuse) begin
     elapsed = abs_irq_rise - 1 - last;
@@ -681,7 +683,7 @@ task automatic test_abs_acceptance();
   if (!$value$plusargs("lanes=%d", lanes)) lanes = 2;
   if (!$value$plusargs("record_log2=%d", record_log2)) record_log2 = 20;
   if (!$value$plusargs("dump=%s", path)) path = "build/dv/abs_acceptance/levels.txt";
-  watchdog_limit = 64'(lanes) * ((64'd1 << record_log2) + 300_000) + 100_000;
+  watchdog_limit = cycle + 64'(lanes) * ((64'd9 << record_log2) / 8 + 400_000) + 100_000;
   note($sformatf("%0d sub-ADCs, 2^%0d words a record%s", lanes, record_log2,
                  lanes < 16 || record_log2 < 24 ?
                      ", shorter than the requirement's 16 and 2^24 (make absolute-acceptance)" : ""));
@@ -726,6 +728,7 @@ function automatic bit absolute_test(input string name);
 endfunction
 
 task automatic run_absolute_test();
+  watchdog_limit = 30_000_000;
   case (test_name)
     "abs_one_lane": test_abs_one_lane();
     "abs_curve": test_abs_curve();
