@@ -37,9 +37,11 @@ rtl/ost_hist.sv
 // solver and build
 rtl/ost_solve_fifo.sv
 rtl/ost_solve_reader.sv
+rtl/ost_solve_limits.sv
 rtl/ost_divider.sv
 rtl/ost_cosine_rom.sv
 rtl/ost_solve_match.sv
+rtl/ost_solve_sine.sv
 rtl/ost_solve.sv
 rtl/ost_build_entry.sv
 rtl/ost_build.sv

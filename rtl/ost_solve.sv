@@ -1,5 +1,5 @@
 module ost_solve
-  import ost_pkg::COUNT_W, ost_pkg::LIMIT_W, ost_pkg::LOG2_W;
+  import ost_pkg::COUNT_W, ost_pkg::LIMIT_W, ost_pkg::LOG2_W, ost_pkg::LEVEL_W;
   import ost_pkg::result_e, ost_pkg::RESULT_OK, ost_pkg::RESULT_CLIPPING;
   import ost_pkg::RESULT_AMPLITUDE_LOW, ost_pkg::RESULT_TONE_LOCKED;
   import ost_pkg::RESULT_MISSING_CODE, ost_pkg::RESULT_LOW_BIN_COUNT;
@@ -28,6 +28,7 @@ module ost_solve
   localparam int unsigned WIDTH_W = SPAN_W > MIN_SPAN_W ? SPAN_W : MIN_SPAN_W;
   localparam int unsigned STREAM_DEPTH = 4;
   localparam int unsigned OUT_DEPTH = 32;
+  localparam int unsigned LEVEL_DEPTH = 32;
 
   localparam int unsigned SUM_W = COUNT_W + 1;
   localparam int unsigned LOW_HALF_W = SUM_W / 2;
@@ -49,34 +50,29 @@ module ost_solve
     return carry_add(augend, addend, 1'b0);
   endfunction
 
-  // minuend - subtrahend, with the borrow in the top bit
-  function automatic logic [SUM_W-1:0] count_subtract(input logic [COUNT_W-1:0] minuend,
-                                                      input logic [COUNT_W-1:0] subtrahend);
-    return carry_add({1'b0, minuend}, {1'b1, ~subtrahend}, 1'b1);
-  endfunction
-
   function automatic logic [COUNT_W-1:0] count_add(input logic [COUNT_W-1:0] augend,
                                                    input logic [COUNT_W-1:0] addend);
     return COUNT_W'(sum_add(SUM_W'(augend), SUM_W'(addend)));
   endfunction
 
   typedef enum logic [2:0] {
-    SOLVE_IDLE   = 3'd0,
-    SOLVE_STATS  = 3'd1,
-    SOLVE_FINISH = 3'd2,
-    SOLVE_MATCH  = 3'd3,
-    SOLVE_DRAIN  = 3'd4
+    SOLVE_IDLE    = 3'd0,
+    SOLVE_STATS   = 3'd1,
+    SOLVE_PREPASS = 3'd2,
+    SOLVE_FINISH  = 3'd3,
+    SOLVE_MATCH   = 3'd4,
+    SOLVE_CURVE   = 3'd5,
+    SOLVE_DRAIN   = 3'd6
   } solve_state_e;
 
   solve_state_e state;
 
   logic abort;
-  // verilator lint_off UNUSEDSIGNAL
-  // absolute mode is not built yet, and the registers refuse it
   logic absolute_mode;
-  // verilator lint_on UNUSEDSIGNAL
+  logic curve_pass;
   logic stats_begin;
   logic match_begin;
+  logic curve_begin;
 
   // calibration inputs, held for the pass
   logic [COUNT_W-1:0] accepted;
@@ -103,14 +99,39 @@ module ost_solve
   logic match_reference_pop;
   logic match_done;
 
-  assign abort = ctrl.cal_reset;
-  assign absolute_mode = ctrl.mode == ost_pkg::MODE_ABSOLUTE;
+  // The curve pass runs to its end, so the calibration reset is ignored from its start.
+  assign abort = ctrl.cal_reset && !curve_pass && !curve_begin;
   assign stats_begin = state == SOLVE_IDLE && ctrl.stats_start;
   assign match_begin = state == SOLVE_IDLE && !ctrl.stats_start && ctrl.match_start;
+  assign curve_begin = state == SOLVE_IDLE && !ctrl.stats_start && !ctrl.match_start
+      && ctrl.curve_start;
   assign target_start = stats_begin || match_begin;
-  assign reference_start = stats_begin || match_begin;
-  assign target_stop = state == SOLVE_DRAIN || (state == SOLVE_MATCH && match_target_stop);
-  assign reference_stop = state == SOLVE_DRAIN || (state == SOLVE_MATCH && match_reference_stop);
+  assign reference_start = stats_begin || (match_begin && ctrl.mode != ost_pkg::MODE_ABSOLUTE)
+      || curve_begin;
+  assign target_stop = state == SOLVE_DRAIN
+      || (state == SOLVE_MATCH && !absolute_mode && match_target_stop);
+  assign reference_stop = state == SOLVE_DRAIN
+      || (state == SOLVE_MATCH && !absolute_mode && match_reference_stop);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      absolute_mode <= 1'b0;
+    end else if (stats_begin || match_begin) begin
+      absolute_mode <= ctrl.mode == ost_pkg::MODE_ABSOLUTE;
+    end else if (curve_begin) begin
+      absolute_mode <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      curve_pass <= 1'b0;
+    end else if (curve_begin) begin
+      curve_pass <= 1'b1;
+    end else if (state == SOLVE_IDLE) begin
+      curve_pass <= 1'b0;
+    end
+  end
 
   ost_solve_reader #(
       .ADDR_W(ADDR_W),
@@ -165,14 +186,21 @@ module ost_solve
   logic limits_ready;
   logic match_target_valid;
   logic match_reference_valid;
+  logic sine_word_valid;
+  logic sine_word_pop;
+  logic prepass_done;
+  logic endpoints_close;
+  logic sine_done;
 
   assign stats_pop = state == SOLVE_STATS && target_word_valid && reference_word_valid
       && stats_word_pending && limits_ready;
   assign stats_last_pop = stats_pop && stats_word == '1;
-  assign target_word_pop = stats_pop || match_target_pop;
-  assign reference_word_pop = stats_pop || match_reference_pop;
-  assign match_target_valid = target_word_valid && state == SOLVE_MATCH;
-  assign match_reference_valid = reference_word_valid && state == SOLVE_MATCH;
+  assign target_word_pop = stats_pop || match_target_pop || (sine_word_pop && !curve_pass);
+  assign reference_word_pop = stats_pop || match_reference_pop || (sine_word_pop && curve_pass);
+  assign match_target_valid = target_word_valid && state == SOLVE_MATCH && !absolute_mode;
+  assign match_reference_valid = reference_word_valid && state == SOLVE_MATCH && !absolute_mode;
+  assign sine_word_valid = curve_pass ? reference_word_valid && state == SOLVE_CURVE
+      : target_word_valid && state == SOLVE_MATCH && absolute_mode;
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -188,6 +216,8 @@ module ost_solve
             stats_word_pending <= 1'b1;
           end else if (match_begin) begin
             state <= SOLVE_MATCH;
+          end else if (curve_begin) begin
+            state <= SOLVE_CURVE;
           end
         end
         SOLVE_STATS: begin
@@ -198,6 +228,11 @@ module ost_solve
             stats_word_pending <= 1'b0;
           end
           if (stats_valid[STATS_DEPTH-1] && stats_last[STATS_DEPTH-1]) begin
+            state <= absolute_mode ? SOLVE_PREPASS : SOLVE_FINISH;
+          end
+        end
+        SOLVE_PREPASS: begin
+          if (prepass_done) begin
             state <= SOLVE_FINISH;
           end
         end
@@ -206,6 +241,11 @@ module ost_solve
         end
         SOLVE_MATCH: begin
           if (match_done) begin
+            state <= SOLVE_DRAIN;
+          end
+        end
+        SOLVE_CURVE: begin
+          if (sine_done) begin
             state <= SOLVE_DRAIN;
           end
         end
@@ -235,110 +275,35 @@ module ost_solve
     end
   end
 
-  // limit products, exact, by shift and add over LIMIT_W cycles at the start of the pass
-  localparam int unsigned STEP_W = $clog2(LIMIT_W + 1);
-  localparam int unsigned LIMITS = 3;
+  // limit products and the span's tail bounds, before the first word is taken
+  localparam int unsigned LIMITS = 4;
   localparam int unsigned LIMIT_CLIP = 0;
   localparam int unsigned LIMIT_DIST = 1;
   localparam int unsigned LIMIT_TAIL = 2;
+  localparam int unsigned LIMIT_END = 3;
 
-  logic [STEP_W-1:0] multiply_step;
-  logic multiply_active;
-  logic multiply_last;
-  logic [LIMITS-1:0][COUNT_W:0] product_high;
-  logic [LIMITS-1:0][LIMIT_W-1:0] product_low;
-  logic [LIMITS-1:0][COUNT_W-1:0] product_addend;
-  logic [LIMITS-1:0][COUNT_W:0] product_sum;
   logic [LIMITS-1:0][PRODUCT_W-1:0] limit_product;
-
-  assign multiply_last = multiply_active && multiply_step == STEP_W'(LIMIT_W - 1);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || abort) begin
-      multiply_active <= 1'b0;
-      multiply_step   <= '0;
-    end else if (stats_begin) begin
-      multiply_active <= 1'b1;
-      multiply_step   <= '0;
-    end else if (multiply_active) begin
-      multiply_step <= multiply_step + STEP_W'(1);
-      if (multiply_last) begin
-        multiply_active <= 1'b0;
-      end
-    end
-  end
-
-  // The addend of the next step is registered to keep the wide select off the adder path. It
-  // follows the bit that becomes the low bit of the factor after this step's shift.
-  for (genvar limit = 0; limit < LIMITS; limit++) begin : g_product
-    logic [LIMIT_W-1:0] factor;
-
-    if (limit == LIMIT_CLIP) begin : g_clip
-      assign factor = cfg.limit_clip;
-    end else if (limit == LIMIT_DIST) begin : g_dist
-      assign factor = cfg.limit_dist;
-    end else begin : g_tail
-      assign factor = cfg.limit_tail;
-    end
-
-    assign product_sum[limit]   = sum_add(product_high[limit], SUM_W'(product_addend[limit]));
-    assign limit_product[limit] = {product_high[limit][COUNT_W-1:0], product_low[limit]};
-
-    always_ff @(posedge clk) begin
-      if (stats_begin) begin
-        product_high[limit] <= '0;
-        product_low[limit] <= factor;
-        product_addend[limit] <= factor[0] ? ctrl.accepted : '0;
-      end else if (multiply_active) begin
-        {product_high[limit], product_low[limit]} <= {product_sum[limit], product_low[limit]} >> 1;
-        product_addend[limit] <= product_low[limit][1] ? accepted : '0;
-      end
-    end
-  end
-
-  // tail count t and the bound N - t of the span, before the first word is taken
-  logic tail_load;
-  logic ceiling_load;
-  logic [COUNT_W-1:0] tail_product;
   logic [COUNT_W-1:0] tail_count;
   logic [COUNT_W-1:0] tail_ceiling;
   logic tail_ceiling_valid;
-  logic [SUM_W-1:0] ceiling_difference;
 
-  assign tail_product = limit_product[LIMIT_TAIL][PRODUCT_W-1:LIMIT_W];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || abort || stats_begin) begin
-      tail_load <= 1'b0;
-      ceiling_load <= 1'b0;
-      limits_ready <= 1'b0;
-    end else begin
-      tail_load <= multiply_last;
-      ceiling_load <= tail_load;
-      if (ceiling_load) begin
-        limits_ready <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (tail_load) begin
-      tail_count <= tail_product == '0 ? COUNT_W'(1) : tail_product;
-    end
-    if (ceiling_load) begin
-      tail_ceiling <= ceiling_difference[COUNT_W-1:0];
-    end
-  end
-
-  assign ceiling_difference = count_subtract(accepted, tail_count);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tail_ceiling_valid <= 1'b0;
-    end else if (ceiling_load) begin
-      tail_ceiling_valid <= !ceiling_difference[COUNT_W];
-    end
-  end
+  ost_solve_limits #(
+      .LIMITS    (LIMITS),
+      .LIMIT_TAIL(LIMIT_TAIL)
+  ) u_limits (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .abort             (abort),
+      .start             (stats_begin),
+      .start_accepted    (ctrl.accepted),
+      .accepted          (accepted),
+      .factor            ({cfg.limit_end, cfg.limit_tail, cfg.limit_dist, cfg.limit_clip}),
+      .product           (limit_product),
+      .tail_count        (tail_count),
+      .tail_ceiling      (tail_ceiling),
+      .tail_ceiling_valid(tail_ceiling_valid),
+      .ready             (limits_ready)
+  );
 
   // statistics stage 1: both words, pair sums and bin flags
   logic [1:0][BIN_W-1:0] s1_target;
@@ -448,6 +413,42 @@ module ost_solve
     end
   end
 
+  // end bins and the reference's cumulative counts at both ends, for absolute mode
+  localparam int unsigned END_BINS = 4;
+  localparam int unsigned END_TARGET_LOW = 0;
+  localparam int unsigned END_TARGET_HIGH = 1;
+  localparam int unsigned END_REFERENCE_LOW = 2;
+  localparam int unsigned END_REFERENCE_HIGH = 3;
+
+  logic [END_BINS-1:0][BIN_W-1:0] end_bin;
+  logic [END_BINS-1:0] end_short;
+  logic [COUNT_W-1:0] first_cumulative;
+  logic [COUNT_W-1:0] last_cumulative;
+
+  always_ff @(posedge clk) begin
+    if (stats_valid[0] && s1_word == '0) begin
+      end_bin[END_TARGET_LOW] <= s1_target[0];
+      end_bin[END_REFERENCE_LOW] <= s1_reference[0];
+    end
+    if (stats_valid[0] && s1_word == '1) begin
+      end_bin[END_TARGET_HIGH] <= s1_target[1];
+      end_bin[END_REFERENCE_HIGH] <= s1_reference[1];
+    end
+    if (stats_valid[2] && s3_word == '0) begin
+      first_cumulative <= s3_reference_cumulative[0];
+    end
+    if (stats_valid[2] && s3_word == '1) begin
+      last_cumulative <= s3_reference_cumulative[0];
+    end
+  end
+
+  // h(e) * 2^16 < LIM_END * N, while the prepass runs
+  always_ff @(posedge clk) begin
+    for (int unsigned bin = 0; bin < END_BINS; bin++) begin
+      end_short[bin] <= PRODUCT_W'({end_bin[bin], LIMIT_W'(0)}) < limit_product[LIMIT_END];
+    end
+  end
+
   // statistics stage 4: each code against both tail bounds
   logic [1:0] s4_above_tail;
   logic [1:0] s4_below_ceiling;
@@ -537,9 +538,11 @@ module ost_solve
 
   assign reference_width = reference_found
       ? SPAN_W'(reference_last) - SPAN_W'(reference_first) + SPAN_W'(1) : '0;
-  assign clipping = overrange > limit_product[LIMIT_CLIP][PRODUCT_W-1:LIMIT_W];
+  assign clipping = overrange > limit_product[LIMIT_CLIP][PRODUCT_W-1:LIMIT_W]
+      || (absolute_mode && accepted != '0 && endpoints_close);
   assign amplitude_low = WIDTH_W'(reference_width) < WIDTH_W'(min_span) || !target_found
-      || !span_low_found || !span_high_found || span_low > span_high;
+      || !span_low_found || !span_high_found || span_low > span_high
+      || (absolute_mode && |end_short);
   assign tone_locked = distance > limit_product[LIMIT_DIST][PRODUCT_W-1:LIMIT_W];
 
   always_comb begin
@@ -574,7 +577,57 @@ module ost_solve
     end
   end
 
+  // sine path: prepass after the statistics, then the table and curve passes
+  logic prepass_start;
+  logic level_valid;
+  logic [CODE_W-1:0] level_code;
+  logic [LEVEL_W-1:0] level;
+  logic level_last;
+  logic sine_start;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      prepass_start <= 1'b0;
+    end else begin
+      prepass_start <= state == SOLVE_STATS && absolute_mode && stats_valid[STATS_DEPTH-1]
+          && stats_last[STATS_DEPTH-1];
+    end
+  end
+
+  assign sine_start = (match_begin && ctrl.mode == ost_pkg::MODE_ABSOLUTE) || curve_begin;
+
+  ost_solve_sine #(
+      .CODE_W   (CODE_W),
+      .BIN_W    (BIN_W),
+      .OUT_DEPTH(LEVEL_DEPTH)
+  ) u_sine (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .abort           (abort),
+      .accepted        (accepted),
+      .prepass_start   (prepass_start),
+      .first_cumulative(first_cumulative),
+      .last_cumulative (last_cumulative),
+      .prepass_done    (prepass_done),
+      .endpoints_close (endpoints_close),
+      .pass_start      (sine_start),
+      .word            (curve_pass ? reference_word : target_word),
+      .word_valid      (sine_word_valid),
+      .word_pop        (sine_word_pop),
+      .level_valid     (level_valid),
+      .level_ready     (match.ready),
+      .level_code      (level_code),
+      .level           (level),
+      .level_last      (level_last),
+      .done            (sine_done)
+  );
+
   // matching and division
+  logic relative_valid;
+  logic [CODE_W-1:0] relative_code;
+  logic relative_last;
+  logic relative_done;
+
   ost_solve_match #(
       .CODE_W      (CODE_W),
       .BIN_W       (BIN_W),
@@ -584,7 +637,7 @@ module ost_solve
       .clk            (clk),
       .rst_n          (rst_n),
       .abort          (abort),
-      .start          (match_begin),
+      .start          (match_begin && ctrl.mode != ost_pkg::MODE_ABSOLUTE),
       .span_low       (ctrl.span_low),
       .span_high      (ctrl.span_high),
       .target_word    (target_word),
@@ -595,18 +648,31 @@ module ost_solve
       .reference_valid(match_reference_valid),
       .reference_pop  (match_reference_pop),
       .reference_stop (match_reference_stop),
-      .match_valid    (match.valid),
+      .match_valid    (relative_valid),
       .match_ready    (match.ready),
-      .match_code     (match.code),
+      .match_code     (relative_code),
       .match_bin      (match.reference_bin),
       .match_fraction (match.fraction),
-      .match_last     (match.last),
-      .done           (match_done)
+      .match_last     (relative_last),
+      .done           (relative_done)
   );
 
+  // one of the two sources runs at a time
+  assign match.valid = relative_valid || level_valid;
+  assign match.code  = absolute_mode ? level_code : relative_code;
+  assign match.last  = absolute_mode ? level_last : relative_last;
+  assign match.level = level;
+  assign match_done  = relative_done || (sine_done && !curve_pass);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl.curve_done <= 1'b0;
+    end else begin
+      ctrl.curve_done <= state == SOLVE_DRAIN && curve_pass && !target_busy && !reference_busy;
+    end
+  end
+
   assign ctrl.match_done = match_done;
-  assign ctrl.curve_done = 1'b0;
-  assign match.level = '0;
   assign ctrl.busy = state != SOLVE_IDLE;
 
 endmodule
