@@ -44,6 +44,7 @@ rtl/ost_solve_match.sv
 rtl/ost_solve_sine.sv
 rtl/ost_solve.sv
 rtl/ost_build_entry.sv
+rtl/ost_build_curve.sv
 rtl/ost_build.sv
 
 // control

@@ -1,5 +1,5 @@
 module ost_build
-  import ost_pkg::ENTRY_W, ost_pkg::FRACTION_W;
+  import ost_pkg::ENTRY_W, ost_pkg::FRACTION_W, ost_pkg::CURVE_W, ost_pkg::LEVEL_W;
   import ost_pkg::RESULT_OK, ost_pkg::RESULT_NON_MONOTONIC, ost_pkg::RESULT_INL_LIMIT;
 #(
     parameter int unsigned LANES  = ost_pkg::LANES,
@@ -27,6 +27,14 @@ module ost_build
   localparam int unsigned CREDIT_W = $clog2(2 * WRITE_DEPTH + 1);
   localparam logic signed [SUM_W-1:0] ENTRY_MAX = SUM_W'(2 ** ENTRY_W - 1);
 
+  // absolute mode: levels in units of 2^-10 LSB
+  localparam int unsigned LEVEL_FRAC_W = 10;
+  localparam int unsigned CENTRE_W = LEVEL_W + 2;
+  localparam int unsigned CENTRE_SHIFT = LEVEL_FRAC_W + 1 - ost_pkg::ENTRY_FRAC_W;
+  localparam logic signed [CENTRE_W-1:0] LEVEL_UNIT = CENTRE_W'(2 ** LEVEL_FRAC_W);
+  localparam logic signed [CENTRE_W-1:0] CENTRE_ROUND = CENTRE_W'(2 ** (CENTRE_SHIFT - 1));
+  localparam logic signed [CENTRE_W-1:0] CENTRE_OFFSET = LEVEL_UNIT + CENTRE_ROUND;
+
   typedef enum logic [2:0] {
     TOKEN_SEAM     = 3'd0,
     TOKEN_BELOW    = 3'd1,
@@ -39,15 +47,28 @@ module ost_build
 
   logic abort;
   logic begin_build;
+  logic begin_curve;
   logic active;
+  logic absolute_mode;
+  logic curve_active;
   logic [CODE_W-1:0] span_low;
   logic [CODE_W-1:0] span_high;
   logic [TABLE_W-1:0] current_table;
   logic [ENTRY_W-1:0] limit_clamp;
   logic [ENTRY_W-1:0] limit_inl;
 
-  assign abort = ctrl.cal_reset;
-  assign begin_build = ctrl.start && !active;
+  // The curve pass runs to its end, so the calibration reset is ignored from its start.
+  assign abort = ctrl.cal_reset && !curve_active && !begin_curve;
+  assign begin_build = ctrl.start && !active && !curve_active;
+  assign begin_curve = ctrl.curve_start && !ctrl.start && !active && !curve_active;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      absolute_mode <= 1'b0;
+    end else if (begin_build) begin
+      absolute_mode <= ctrl.mode == ost_pkg::MODE_ABSOLUTE;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -65,16 +86,33 @@ module ost_build
     end
   end
 
-  // common curve flag; the curve pass that sets it is not built yet
-  logic curve_valid;
+  // curve pass
+  logic curve_taking;
+  logic curve_write;
+  logic [CODE_W-2:0] curve_addr;
+  logic [CURVE_W-1:0] curve_even;
+  logic [CURVE_W-1:0] curve_odd;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || ctrl.curve_clear) begin
-      curve_valid <= 1'b0;
-    end
-  end
-
-  assign ctrl.curve_valid = curve_valid;
+  ost_build_curve #(
+      .CODE_W(CODE_W)
+  ) u_curve (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (begin_curve),
+      .clear      (ctrl.curve_clear),
+      .level_valid(match.valid),
+      .level_code (match.code),
+      .level      (match.level),
+      .level_last (match.last),
+      .taking     (curve_taking),
+      .active     (curve_active),
+      .write      (curve_write),
+      .write_addr (curve_addr),
+      .write_even (curve_even),
+      .write_odd  (curve_odd),
+      .curve_valid(ctrl.curve_valid),
+      .done       (ctrl.curve_done)
+  );
 
   // reads of the current table, the seam word first
   logic read_active;
@@ -105,7 +143,7 @@ module ost_build
       read_seam   <= 1'b0;
       read_word   <= '0;
     end else if (begin_build) begin
-      read_active <= 1'b1;
+      read_active <= ctrl.mode != ost_pkg::MODE_ABSOLUTE;
       read_seam   <= 1'b1;
       read_word   <= '0;
     end else if (read_accepted) begin
@@ -176,11 +214,12 @@ module ost_build
   logic walk_needs_seam;
   logic walk_issue;
   logic seam_issue;
+  logic signed [LEVEL_W-1:0] held_level;
   logic written_word;
   token_e walk_kind;
 
   assign credit_free = credit < CREDIT_W'(2 * WRITE_DEPTH);
-  assign seam_issue  = active && !seam_issued && match.valid;
+  assign seam_issue  = active && !absolute_mode && !seam_issued && match.valid;
 
   always_comb begin
     if (walk_code < span_low) begin
@@ -195,11 +234,20 @@ module ost_build
   end
 
   assign walk_needs_match = walk_kind == TOKEN_SPAN;
-  assign walk_needs_seam = walk_kind == TOKEN_BELOW || walk_kind == TOKEN_LOW_EDGE;
-  assign walk_issue = walk_active && !old_empty && credit_free
-      && (!walk_needs_seam || seam_ready) && (!walk_needs_match || match.valid);
-  assign old_pop = walk_issue && walk_code[0];
-  assign match.ready = seam_issue || (walk_issue && walk_needs_match);
+  assign walk_needs_seam  = walk_kind == TOKEN_BELOW || walk_kind == TOKEN_LOW_EDGE;
+  // In absolute mode entry k takes level k+1, and the last entry none.
+  always_comb begin
+    if (absolute_mode) begin
+      walk_issue  = walk_active && credit_free && (walk_code == '1 || match.valid);
+      match.ready = curve_taking || (walk_issue && walk_code != '1);
+    end else begin
+      walk_issue = walk_active && !old_empty && credit_free
+          && (!walk_needs_seam || seam_ready) && (!walk_needs_match || match.valid);
+      match.ready = curve_taking || seam_issue || (walk_issue && walk_needs_match);
+    end
+  end
+
+  assign old_pop = walk_issue && !absolute_mode && walk_code[0];
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -248,7 +296,7 @@ module ost_build
     if (!rst_n || abort) begin
       p0_valid <= 1'b0;
     end else begin
-      p0_valid <= seam_issue || walk_issue;
+      p0_valid <= seam_issue || (walk_issue && !absolute_mode);
     end
   end
 
@@ -262,6 +310,91 @@ module ost_build
     p0_old <= walk_code[0] ? old_head[DATA_W-1:ENTRY_W] : old_head[ENTRY_W-1:0];
     p0_bin <= match.reference_bin;
     p0_fraction <= match.fraction;
+  end
+
+  // absolute entries: n(k) = clamp(floor((Lf(k) + Lf(k+1) + 1088) / 128), 0, 65535), with a
+  // level of nominal width added past either end
+  logic level_valid;
+  logic level_first;
+  logic level_final;
+  logic level_in_span;
+  logic [CODE_W-1:0] level_code;
+  logic signed [LEVEL_W-1:0] level_lower;
+  logic signed [LEVEL_W-1:0] level_upper;
+
+  always_ff @(posedge clk) begin
+    if (walk_issue && absolute_mode && walk_code != '1) begin
+      held_level <= match.level;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      level_valid <= 1'b0;
+    end else begin
+      level_valid <= walk_issue && absolute_mode;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    level_first <= walk_code == '0;
+    level_final <= walk_code == '1;
+    level_in_span <= walk_kind == TOKEN_LOW_EDGE || walk_kind == TOKEN_SPAN;
+    level_code <= walk_code;
+    level_lower <= held_level;
+    level_upper <= match.level;
+  end
+
+  logic centre_valid;
+  logic centre_in_span;
+  logic [CODE_W-1:0] centre_code;
+  // verilator lint_off UNUSEDSIGNAL
+  // the floor division by 128 drops the low bits
+  logic signed [CENTRE_W-1:0] centre_sum;
+  // verilator lint_on UNUSEDSIGNAL
+  logic signed [CENTRE_W-CENTRE_SHIFT-1:0] centre_entry;
+  logic signed [CENTRE_W-1:0] centre_first;
+  logic signed [CENTRE_W-1:0] centre_second;
+  logic signed [CENTRE_W-1:0] centre_offset;
+
+  assign centre_sum = centre_first + centre_second + centre_offset;
+
+  always_comb begin
+    centre_first  = CENTRE_W'(level_first ? level_upper : level_lower);
+    centre_second = CENTRE_W'(level_final ? level_lower : level_upper);
+    if (level_first) begin
+      centre_offset = CENTRE_OFFSET - LEVEL_UNIT;
+    end else if (level_final) begin
+      centre_offset = CENTRE_OFFSET + LEVEL_UNIT;
+    end else begin
+      centre_offset = CENTRE_OFFSET;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      centre_valid <= 1'b0;
+    end else begin
+      centre_valid <= level_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    centre_in_span <= level_in_span;
+    centre_code <= level_code;
+    centre_entry <= centre_sum[CENTRE_W-1:CENTRE_SHIFT];
+  end
+
+  logic [ENTRY_W-1:0] absolute_entry;
+
+  always_comb begin
+    if (centre_entry < 0) begin
+      absolute_entry = '0;
+    end else if (centre_entry > (CENTRE_W - CENTRE_SHIFT)'(ENTRY_MAX)) begin
+      absolute_entry = '1;
+    end else begin
+      absolute_entry = ENTRY_W'(centre_entry);
+    end
   end
 
   // curve lookup and n(k)
@@ -279,11 +412,15 @@ module ost_build
       .clk        (clk),
       .rst_n      (rst_n),
       .abort      (abort),
-      .curve_valid(curve_valid),
+      .curve_valid(ctrl.curve_valid),
       .in_valid   (p0_valid),
       .in_bin     (p0_bin),
       .in_fraction(p0_fraction),
       .in_tag     ({p0_kind, p0_code, p0_old}),
+      .curve_write(curve_write),
+      .curve_addr (curve_addr),
+      .curve_even (curve_even),
+      .curve_odd  (curve_odd),
       .out_valid  (p5_valid),
       .out_entry  (p5_new),
       .out_tag    (p5_tag)
@@ -366,6 +503,9 @@ module ost_build
     if (!rst_n || abort) begin
       m_valid   <= 1'b0;
       m_in_span <= 1'b0;
+    end else if (absolute_mode) begin
+      m_valid   <= centre_valid;
+      m_in_span <= centre_in_span;
     end else begin
       m_valid   <= is_entry;
       m_in_span <= p5_kind == TOKEN_LOW_EDGE || p5_kind == TOKEN_SPAN;
@@ -373,8 +513,8 @@ module ost_build
   end
 
   always_ff @(posedge clk) begin
-    m_code  <= p5_code;
-    m_entry <= merged;
+    m_code  <= absolute_mode ? centre_code : p5_code;
+    m_entry <= absolute_mode ? absolute_entry : merged;
   end
 
   // clamp bound
@@ -552,7 +692,6 @@ module ost_build
     end
   end
 
-  assign ctrl.busy = active;
-  assign ctrl.curve_done = 1'b0;
+  assign ctrl.busy = active || curve_active;
 
 endmodule

@@ -15,6 +15,12 @@ module ost_build_entry
     input logic [FRACTION_W-1:0] in_fraction,
     input logic [TAG_W-1:0] in_tag,
 
+    // a pair of curve levels from the curve pass
+    input logic curve_write,
+    input logic [CODE_W-2:0] curve_addr,
+    input logic [CURVE_W-1:0] curve_even,
+    input logic [CURVE_W-1:0] curve_odd,
+
     // n(k), five cycles later
     output logic out_valid,
     output logic [ENTRY_W-1:0] out_entry,
@@ -42,16 +48,16 @@ module ost_build_entry
   assign even_addr = ADDR_W'((CODE_W'(in_bin) + CODE_W'(1)) >> 1);
   assign odd_addr  = in_bin[CODE_W-1:1];
 
-  // the write port belongs to the curve pass, which is not built yet
+  // the curve pass and the lookups never run together
   ost_ram_sp #(
       .WORDS(WORDS),
       .WIDTH(CURVE_W)
   ) u_curve_even (
       .clk   (clk),
-      .enable(in_valid),
-      .write (1'b0),
-      .addr  (even_addr),
-      .wdata ('0),
+      .enable(in_valid || curve_write),
+      .write (curve_write),
+      .addr  (curve_write ? curve_addr : even_addr),
+      .wdata (curve_even),
       .rdata (even_level)
   );
 
@@ -60,10 +66,10 @@ module ost_build_entry
       .WIDTH(CURVE_W)
   ) u_curve_odd (
       .clk   (clk),
-      .enable(in_valid),
-      .write (1'b0),
-      .addr  (odd_addr),
-      .wdata ('0),
+      .enable(in_valid || curve_write),
+      .write (curve_write),
+      .addr  (curve_write ? curve_addr : odd_addr),
+      .wdata (curve_odd),
       .rdata (odd_level)
   );
 
