@@ -9,6 +9,14 @@ module ost_build_checker #(
     input logic abort,
 
     input logic start,
+    input logic start_absolute,
+    input logic curve_start,
+    input logic cal_reset,
+    input logic curve_clear,
+    input logic curve_done,
+    input logic curve_valid,
+    input logic curve_write,
+    input logic [CODE_W-2:0] curve_addr,
     input logic busy,
     input logic done,
     input ost_pkg::result_e result,
@@ -60,6 +68,9 @@ module ost_build_checker #(
   logic [CODE_W-1:0] written;
   logic [CODE_W-1:0] next_match;
   logic opening_match;
+  logic absolute_build;
+  logic curve_running;
+  logic [CODE_W-1:0] curve_written;
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort || (start && !busy)) begin
@@ -80,6 +91,15 @@ module ost_build_checker #(
 
   // matches taken in code order from the low edge of the span
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      absolute_build <= 1'b0;
+    end else if (start && !busy) begin
+      absolute_build <= start_absolute;
+    end
+  end
+
+  // matches, or levels from code 1 in absolute mode, in code order
+  always_ff @(posedge clk) begin
     if (!rst_n || abort || (start && !busy)) begin
       opening_match <= 1'b1;
       next_match <= '0;
@@ -90,7 +110,46 @@ module ost_build_checker #(
   end
 
   assert property (@(posedge clk) disable iff (!rst_n || abort)
-      match_valid && match_ready && busy |-> match_code == (opening_match ? span_low : next_match));
+      match_valid && match_ready && busy && !curve_running
+      |-> match_code == (opening_match ? (absolute_build ? CODE_W'(1) : span_low) : next_match));
+
+  // no reads of the current table in absolute mode
+  assert property (@(posedge clk) disable iff (!rst_n) busy && absolute_build |-> !read_valid);
+
+  // curve pass: every pair once in address order, curve invalid until the end, busy through
+  // the calibration reset
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      curve_running <= 1'b0;
+      curve_written <= '0;
+    end else if (curve_start && !start && !busy) begin
+      curve_running <= 1'b1;
+      curve_written <= '0;
+    end else begin
+      if (curve_write) begin
+        curve_written <= curve_written + CODE_W'(1);
+      end
+      if (curve_done) begin
+        curve_running <= 1'b0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) curve_write |-> curve_running);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      curve_write |-> CODE_W'(curve_addr) == curve_written && 32'(curve_written) < WORDS);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      curve_done |-> curve_running && 32'(curve_written) == WORDS);
+  assert property (@(posedge clk) disable iff (!rst_n) curve_done |=> !curve_done);
+  assert property (@(posedge clk) disable iff (!rst_n) curve_running && !curve_done |-> busy);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      curve_running && !curve_done |=> !curve_valid || curve_done);
+  assert property (@(posedge clk) disable iff (!rst_n) curve_done |-> curve_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      curve_running && cal_reset |=> busy || curve_done);
+  assert property (@(posedge clk) disable iff (!rst_n) curve_clear |-> !curve_running);
+  assert property (@(posedge clk) disable iff (!rst_n) curve_clear |=> !curve_valid);
 
 endmodule
 
@@ -100,29 +159,37 @@ bind ost_build ost_build_checker #(
     .READ_DEPTH (READ_DEPTH),
     .WRITE_DEPTH(WRITE_DEPTH)
 ) u_build_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .abort      (ctrl.cal_reset),
-    .start      (ctrl.start),
-    .busy       (ctrl.busy),
-    .done       (ctrl.done),
-    .result     (ctrl.result),
-    .span_low   (span_low),
-    .write_valid(table_port.write_valid),
-    .write_ready(table_port.write_ready),
-    .write_addr (table_port.write_addr),
-    .write_data (table_port.write_data),
-    .read_valid (table_port.read_valid),
-    .read_ready (table_port.read_ready),
-    .read_table (table_port.read_table),
-    .read_addr  (table_port.read_addr),
-    .old_push   (old_push),
-    .old_count  (read_stored),
-    .old_pop    (old_pop),
-    .pair_push  (pair_push),
-    .write_count(write_count),
-    .credit     (credit),
-    .match_valid(match.valid),
-    .match_ready(match.ready),
-    .match_code (match.code)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .abort         (abort),
+    .start         (ctrl.start),
+    .start_absolute(ctrl.mode == ost_pkg::MODE_ABSOLUTE),
+    .curve_start   (ctrl.curve_start),
+    .cal_reset     (ctrl.cal_reset),
+    .curve_clear   (ctrl.curve_clear),
+    .curve_done    (ctrl.curve_done),
+    .curve_valid   (ctrl.curve_valid),
+    .curve_write   (curve_write),
+    .curve_addr    (curve_addr),
+    .busy          (ctrl.busy),
+    .done          (ctrl.done),
+    .result        (ctrl.result),
+    .span_low      (span_low),
+    .write_valid   (table_port.write_valid),
+    .write_ready   (table_port.write_ready),
+    .write_addr    (table_port.write_addr),
+    .write_data    (table_port.write_data),
+    .read_valid    (table_port.read_valid),
+    .read_ready    (table_port.read_ready),
+    .read_table    (table_port.read_table),
+    .read_addr     (table_port.read_addr),
+    .old_push      (old_push),
+    .old_count     (read_stored),
+    .old_pop       (old_pop),
+    .pair_push     (pair_push),
+    .write_count   (write_count),
+    .credit        (credit),
+    .match_valid   (match.valid),
+    .match_ready   (match.ready),
+    .match_code    (match.code)
 );
