@@ -9,11 +9,16 @@ rtl/ost_ram_sp.sv
 -f dv/macros/macros.f
 rtl/ost_solve_fifo.sv
 rtl/ost_solve_reader.sv
+rtl/ost_solve_limits.sv
 rtl/ost_divider.sv
+rtl/ost_cosine_rom.sv
+rtl/ost_solve_sine.sv
 rtl/ost_solve_match.sv
 rtl/ost_solve.sv
 rtl/ost_build_entry.sv
+rtl/ost_build_curve.sv
 rtl/ost_build.sv
 rtl/checkers/ost_solve_checker.sv
 rtl/checkers/ost_build_checker.sv
++incdir+dv/unit/solve
 dv/unit/solve/ost_solve_tb.sv

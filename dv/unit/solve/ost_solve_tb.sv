@@ -60,6 +60,43 @@ module ost_solve_tb;
     int at
   );
   import "DPI-C" function void plant_curve(int seed);
+  import "DPI-C" function void model_set_curve(
+    int j,
+    int value
+  );
+  import "DPI-C" function int model_stats_absolute(
+    longint accepted,
+    longint overrange,
+    int lim_clip,
+    int lim_min_span,
+    int lim_dist,
+    longint lim_min_bin,
+    int lim_tail,
+    int lim_end
+  );
+  import "DPI-C" function longint model_first_unit();
+  import "DPI-C" function longint model_endpoint_span();
+  import "DPI-C" function longint model_gain();
+  import "DPI-C" function longint model_unit_level(longint q);
+  import "DPI-C" function longint model_phase_quotient(
+    longint cumulative,
+    longint n
+  );
+  import "DPI-C" function int model_build_absolute(
+    int lim_inl,
+    int lim_clamp
+  );
+  import "DPI-C" function void model_curve_absolute();
+  import "DPI-C" function longint model_level(int k);
+  import "DPI-C" function longint model_raw_entry(int k);
+  import "DPI-C" function int model_curve_point(int j);
+  import "DPI-C" function void plant_sine(
+    int  seed,
+    int  record_log2,
+    real amplitude,
+    real target_offset,
+    real target_gain
+  );
 
   logic clk = 1'b0;
   logic rst_n;
@@ -316,8 +353,10 @@ module ost_solve_tb;
   task automatic idle_controls();
     solve_ctrl.stats_start <= 1'b0;
     solve_ctrl.match_start <= 1'b0;
+    solve_ctrl.curve_start <= 1'b0;
     solve_ctrl.cal_reset <= 1'b0;
     build_ctrl.start <= 1'b0;
+    build_ctrl.curve_start <= 1'b0;
     build_ctrl.cal_reset <= 1'b0;
     build_ctrl.curve_clear <= 1'b0;
   endtask
@@ -538,6 +577,7 @@ module ost_solve_tb;
     default_limits();
     idle_controls();
     solve_ctrl.mode <= MODE_RELATIVE;
+    build_ctrl.mode <= MODE_RELATIVE;
     solve_ctrl.accepted <= '0;
     solve_ctrl.overrange <= '0;
     build_ctrl.current_table <= '0;
@@ -547,6 +587,16 @@ module ost_solve_tb;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
+
+    // +absolute_only runs the absolute-mode cases alone
+    if ($test$plusargs("absolute_only")) begin
+      absolute_cases();
+      $display("solve unit: %0d checks, %0d errors", checks, errors);
+      if (errors != 0) begin
+        $error("solve unit test failed");
+      end
+      $finish;
+    end
 
     divider_sweep(4000);
 
@@ -816,8 +866,8 @@ module ost_solve_tb;
     run_case("tail of all", 64'd1 << 20, 0, int'(RESULT_AMPLITUDE_LOW), -1, 0);
     cfg.limit_tail = 16'h0000;
 
-    // the common curve from its memories; the curve pass that writes them is not built yet, so
-    // the bench loads the macro models and forces the valid flag
+    // the common curve from its memories, with curves that no curve pass writes loaded into the
+    // macro models and the valid flag forced
     for (int i = 0; i < 2; i++) begin
       model_clear();
       plant_histograms(i, 950 + i, 20, i == 0 ? -8.0 : 300.0, i == 0 ? 4103.0 : 3700.0);
@@ -828,10 +878,10 @@ module ost_solve_tb;
         u_build.u_entry.u_curve_odd.g_macro.u_macro.mem[j/2] =
             39'(CURVE_W'(model_get_curve(j + 1)));
       end
-      force u_build.curve_valid = 1'b1;
+      force u_build.u_curve.curve_valid = 1'b1;
       set_limits(16'hFFFF, 256, 16'hFFFF, 1, 16'hFFFF, 16'h0040);
       run_case($sformatf("common curve %0d", i), model_accepted(), model_overrange(), 0, -1, 1);
-      release u_build.curve_valid;
+      release u_build.u_curve.curve_valid;
       build_ctrl.curve_clear <= 1'b1;
       @(posedge clk);
       build_ctrl.curve_clear <= 1'b0;
@@ -872,12 +922,16 @@ module ost_solve_tb;
     end
     run_case("after reset", model_accepted(), model_overrange(), 0, 0, 0);
 
+    absolute_cases();
+
     $display("solve unit: %0d checks, %0d errors", checks, errors);
     if (errors != 0) begin
       $error("solve unit test failed");
     end
     $finish;
   end
+
+  `include "ost_solve_tb_absolute.svh"
 
   // start a calibration and hit it with the calibration reset after 'delay' cycles
   task automatic abort_case(input int delay);

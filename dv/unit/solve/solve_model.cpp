@@ -1,4 +1,5 @@
-// reference of the statistics pass, matching and build, written from the numerics document
+// reference of the statistics pass, matching, the absolute-mode levels and the build, written from
+// the numerics document
 #include <algorithm>
 #include <cmath>
 #include <cstdint>
@@ -31,6 +32,14 @@ struct State {
   std::vector<int64_t> merged = std::vector<int64_t>(kCodes, 0);
   std::vector<uint32_t> match_bin = std::vector<uint32_t>(kCodes, 0);
   std::vector<uint32_t> match_fraction = std::vector<uint32_t>(kCodes, 0);
+  std::vector<int64_t> level = std::vector<int64_t>(kCodes + 1, 0);
+  std::vector<int64_t> raw_entry = std::vector<int64_t>(kCodes, 0);
+  std::vector<int64_t> curve_point = std::vector<int64_t>(kCodes, 0);
+  int64_t first_unit = 0;
+  int64_t last_unit = 0;
+  int64_t endpoint_span = 0;
+  int64_t gain = 0;
+  uint64_t accepted = 0;
   uint64_t overrange = 0;
   uint64_t distance = 0;
   int span_low = 0;
@@ -140,6 +149,52 @@ int model_stats(long long accepted, long long overrange, int lim_clip, int lim_m
   return kOk;
 }
 
+// absolute mode
+
+constexpr int64_t kUnit = 1LL << 20;
+
+// Q(i) = round(2^20 cos(pi i / 2048)), half up, with Q(1024) = 0
+int64_t cosine_level(int i) {
+  if (i >= 1024) return 0;
+  return static_cast<int64_t>(std::floor(std::ldexp(std::cos(M_PI * i / 2048.0), 20) + 0.5));
+}
+
+// q(k) from C(k-1); histograms whose cumulative count reaches N give 2^20
+int64_t phase_quotient(uint64_t cumulative, uint64_t n) {
+  if (cumulative >= n) return kUnit;
+  return static_cast<int64_t>((static_cast<unsigned __int128>(cumulative) << 20) / n);
+}
+
+int64_t unit_level(int64_t q) {
+  int64_t p, s;
+  if (q < kUnit / 2) {
+    p = q;
+    s = -1;
+  } else {
+    p = kUnit - q;
+    s = 1;
+  }
+  const int i = static_cast<int>(p >> 9);
+  const int64_t r = p & 511;
+  if (i == 1024) return 0;
+  const int64_t d = cosine_level(i) - cosine_level(i + 1);
+  const int64_t c = cosine_level(i) - ((d * r) >> 9);
+  return s * c;
+}
+
+// Lf(k) for k = 1 to 4095 of one histogram, on the reference's endpoints and gain
+void absolute_levels(const std::vector<uint64_t> &h) {
+  uint64_t c = 0;
+  for (int k = 1; k < kCodes; k++) {
+    c += h[k - 1];
+    const int64_t v = unit_level(phase_quotient(c, g.accepted)) - g.first_unit;
+    const __int128 product = static_cast<__int128>(2047) * v * g.gain;
+    __int128 level = product / (static_cast<__int128>(1) << 29);
+    if (product % (static_cast<__int128>(1) << 29) != 0 && product < 0) level--;
+    g.level[k] = static_cast<int64_t>(level);
+  }
+}
+
 long long model_distance() { return static_cast<long long>(g.distance); }
 int model_span_low() { return g.span_low; }
 int model_span_high() { return g.span_high; }
@@ -207,6 +262,86 @@ int model_build(int lim_inl, int lim_clamp, int curve_valid) {
   return g.build_result;
 }
 
+// statistics with the absolute additions; keeps u1, u2, D and g
+int model_stats_absolute(long long accepted, long long overrange, int lim_clip, int lim_min_span,
+                         int lim_dist, long long lim_min_bin, int lim_tail, int lim_end) {
+  const int relative = model_stats(accepted, overrange, lim_clip, lim_min_span, lim_dist,
+                                   lim_min_bin, lim_tail);
+  const uint64_t n = static_cast<uint64_t>(accepted);
+  g.accepted = n;
+  uint64_t first = g.reference[0], last = 0;
+  for (int k = 0; k < kCodes - 1; k++) last += g.reference[k];
+  g.first_unit = unit_level(phase_quotient(first, n));
+  g.last_unit = unit_level(phase_quotient(last, n));
+  g.endpoint_span = g.last_unit - g.first_unit;
+  g.gain = g.endpoint_span > kUnit ? (1LL << 40) / g.endpoint_span : 0;
+  bool end_short = false;
+  for (const auto *h : {&g.target, &g.reference}) {
+    for (int e : {0, kCodes - 1}) {
+      const unsigned __int128 lhs = static_cast<unsigned __int128>((*h)[e]) << 16;
+      const unsigned __int128 rhs = static_cast<unsigned __int128>(static_cast<uint32_t>(lim_end)) * n;
+      if (lhs < rhs) end_short = true;
+    }
+  }
+  if (relative == kClipping) return kClipping;
+  if (n > 0 && g.endpoint_span <= kUnit) return kClipping;
+  if (relative == kAmplitudeLow || end_short) return kAmplitudeLow;
+  return relative;
+}
+
+long long model_first_unit() { return g.first_unit; }
+long long model_last_unit() { return g.last_unit; }
+long long model_endpoint_span() { return g.endpoint_span; }
+long long model_gain() { return g.gain; }
+long long model_unit_level(long long q) { return unit_level(q); }
+long long model_phase_quotient(long long cumulative, long long n) {
+  return phase_quotient(static_cast<uint64_t>(cumulative), static_cast<uint64_t>(n));
+}
+
+// table pass: levels of the target, entries, clamp and checks; returns the build result
+int model_build_absolute(int lim_inl, int lim_clamp) {
+  absolute_levels(g.target);
+  std::vector<int64_t> lf(kCodes + 1);
+  for (int k = 1; k < kCodes; k++) lf[k] = g.level[k];
+  lf[0] = lf[1] - 1024;
+  lf[kCodes] = lf[kCodes - 1] + 1024;
+  std::vector<int64_t> a(kCodes);
+  for (int k = 0; k < kCodes; k++) {
+    g.raw_entry[k] = floor_div(lf[k] + lf[k + 1] + 1088, 128);
+    a[k] = clamp64(g.raw_entry[k], 0, 65535);
+  }
+  g.merged = a;
+  bool non_monotonic = false, inl = false;
+  std::vector<int64_t> b(kCodes);
+  for (int k = 0; k < kCodes; k++) {
+    if (k == 0 || a[k] >= b[k - 1]) {
+      b[k] = a[k];
+    } else if (b[k - 1] - a[k] <= lim_clamp) {
+      b[k] = b[k - 1];
+    } else {
+      non_monotonic = true;
+      b[k] = a[k];
+    }
+    if (k >= g.span_low && k <= g.span_high && std::llabs(b[k] - 16LL * k) > lim_inl) inl = true;
+  }
+  for (int m = 0; m < kWords; m++) {
+    g.word[m] = static_cast<uint32_t>(b[2 * m]) | (static_cast<uint32_t>(b[2 * m + 1]) << 16);
+  }
+  g.build_result = non_monotonic ? kNonMonotonic : (inl ? kInlLimit : kOk);
+  return g.build_result;
+}
+
+// curve pass: levels of the reference and the curve they give
+void model_curve_absolute() {
+  absolute_levels(g.reference);
+  g.curve_point[0] = -16;
+  for (int j = 1; j < kCodes; j++) g.curve_point[j] = floor_div(g.level[j] + 16, 32) + 16;
+}
+
+long long model_level(int k) { return g.level[k]; }
+long long model_raw_entry(int k) { return g.raw_entry[k]; }
+int model_curve_point(int j) { return static_cast<int>(g.curve_point[j]); }
+
 int model_word(int m) { return static_cast<int>(g.word[m]); }
 int model_merged(int k) { return static_cast<int>(g.merged[k]); }
 int model_match_bin(int k) { return static_cast<int>(g.match_bin[k]); }
@@ -259,6 +394,48 @@ void plant_histograms(int kind, int seed, int record_log2, double low, double hi
     g.target[quantize(target_lane, x)]++;
     if (x < -0.5 || x > kCodes - 0.5) g.overrange++;
     const double y = draw();
+    g.reference[quantize(static_cast<int>(rng() % kLanes), y)]++;
+  }
+}
+
+// sine code density: every sub-ADC with its own offset, gain and bow, the target's offset and
+// gain (in LSB at the ends of the range) set apart, and a sine of the given amplitude about
+// mid-scale in units of half the range
+void plant_sine(int seed, int record_log2, double amplitude, double target_offset,
+                double target_gain) {
+  std::mt19937_64 rng(static_cast<uint64_t>(seed) * 6271 + 11);
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  constexpr int kLanes = 16;
+  std::vector<std::vector<double>> levels(kLanes, std::vector<double>(kCodes - 1));
+  const int target_lane = static_cast<int>(rng() % kLanes);
+  for (int lane = 0; lane < kLanes; lane++) {
+    double bow = (unit(rng) * 2 - 1) * 1.5;
+    double offset = (unit(rng) * 2 - 1) * 0.3;
+    double gain = (unit(rng) * 2 - 1) * 0.3;
+    if (lane == target_lane) {
+      offset = target_offset;
+      gain = target_gain;
+    }
+    for (int k = 1; k < kCodes; k++) {
+      const double x = static_cast<double>(k) / kCodes;
+      levels[lane][k - 1] = k - 0.5 + bow * 4 * x * (1 - x) + offset + gain * (2 * x - 1);
+    }
+  }
+  const uint64_t samples = 1ULL << record_log2;
+  std::fill(g.target.begin(), g.target.end(), 0);
+  std::fill(g.reference.begin(), g.reference.end(), 0);
+  g.overrange = 0;
+  auto quantize = [&](int lane, double x) {
+    const auto &l = levels[lane];
+    return static_cast<int>(std::upper_bound(l.begin(), l.end(), x) - l.begin());
+  };
+  const double centre = (kCodes - 1) / 2.0;
+  const double half = kCodes / 2.0 * amplitude;
+  for (uint64_t i = 0; i < samples; i++) {
+    const double x = centre + half * std::sin(2 * M_PI * unit(rng));
+    g.target[quantize(target_lane, x)]++;
+    if (x < -0.5 || x > kCodes - 0.5) g.overrange++;
+    const double y = centre + half * std::sin(2 * M_PI * unit(rng));
     g.reference[quantize(static_cast<int>(rng() % kLanes), y)]++;
   }
 }
