@@ -13,6 +13,7 @@ module ost_solve
     // only the statistics limits are read here
     input ost_pkg::cfg_t cfg,
     // verilator lint_on UNUSEDSIGNAL
+    input logic [CODE_W:0] limit_min_span,
     ost_solve_ctrl_if.solver ctrl,
     ost_hist_read_if.solver read,
     ost_match_if.solver match
@@ -24,7 +25,7 @@ module ost_solve
   localparam int unsigned PRODUCT_W = COUNT_W + LIMIT_W;
   localparam int unsigned STATS_DEPTH = 5;
   localparam int unsigned READ_DEPTH = 8;
-  localparam int unsigned MIN_SPAN_W = $bits(cfg.limit_min_span);
+  localparam int unsigned MIN_SPAN_W = $bits(limit_min_span);
   localparam int unsigned WIDTH_W = SPAN_W > MIN_SPAN_W ? SPAN_W : MIN_SPAN_W;
   localparam int unsigned STREAM_DEPTH = 4;
   localparam int unsigned OUT_DEPTH = 32;
@@ -99,12 +100,13 @@ module ost_solve
   logic match_reference_pop;
   logic match_done;
 
-  // The curve pass runs to its end, so the calibration reset is ignored from its start.
-  assign abort = ctrl.cal_reset && !curve_pass && !curve_begin;
+  // The curve pass runs to its end, so the calibration reset is ignored once it has started. A
+  // reset in the cycle of the start wins, and no pass starts.
+  assign abort = ctrl.cal_reset && !curve_pass;
   assign stats_begin = state == SOLVE_IDLE && ctrl.stats_start;
   assign match_begin = state == SOLVE_IDLE && !ctrl.stats_start && ctrl.match_start;
   assign curve_begin = state == SOLVE_IDLE && !ctrl.stats_start && !ctrl.match_start
-      && ctrl.curve_start;
+      && ctrl.curve_start && !ctrl.cal_reset;
   assign target_start = stats_begin || match_begin;
   assign reference_start = stats_begin || (match_begin && ctrl.mode != ost_pkg::MODE_ABSOLUTE)
       || curve_begin;
@@ -271,7 +273,7 @@ module ost_solve
       accepted  <= ctrl.accepted;
       overrange <= ctrl.overrange;
       min_bin   <= cfg.limit_min_bin;
-      min_span  <= cfg.limit_min_span;
+      min_span  <= limit_min_span;
     end
   end
 

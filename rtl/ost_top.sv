@@ -173,12 +173,13 @@ module ost_top #(
       .CODE_W(CODE_W),
       .BIN_W (BIN_W)
   ) u_solve (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cfg  (cfg),
-      .ctrl (solve_ctrl),
-      .read (hist_read),
-      .match(match)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .limit_min_span(cfg.limit_min_span[CODE_W:0]),
+      .ctrl          (solve_ctrl),
+      .read          (hist_read),
+      .match         (match)
   );
 
   ost_build #(
