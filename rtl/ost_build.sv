@@ -57,10 +57,12 @@ module ost_build
   logic [ENTRY_W-1:0] limit_clamp;
   logic [ENTRY_W-1:0] limit_inl;
 
-  // The curve pass runs to its end, so the calibration reset is ignored from its start.
-  assign abort = ctrl.cal_reset && !curve_active && !begin_curve;
+  // The curve pass runs to its end, so the calibration reset is ignored once it has started. A
+  // reset in the cycle of the start wins, and no pass starts.
+  assign abort = ctrl.cal_reset && !curve_active;
   assign begin_build = ctrl.start && !active && !curve_active;
-  assign begin_curve = ctrl.curve_start && !ctrl.start && !active && !curve_active;
+  assign begin_curve = ctrl.curve_start && !ctrl.cal_reset && !ctrl.start && !active
+      && !curve_active;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
