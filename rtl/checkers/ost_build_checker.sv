@@ -123,7 +123,7 @@ module ost_build_checker #(
     if (!rst_n) begin
       curve_running <= 1'b0;
       curve_written <= '0;
-    end else if (curve_start && !start && !busy) begin
+    end else if (curve_start && !cal_reset && !start && !busy) begin
       curve_running <= 1'b1;
       curve_written <= '0;
     end else begin

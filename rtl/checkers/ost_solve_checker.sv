@@ -129,7 +129,7 @@ module ost_solve_checker #(
     end else if (match_start && !busy) begin
       matching  <= 1'b1;
       next_code <= start_absolute ? CODE_W'(1) : span_low;
-    end else if (curve_start && !busy) begin
+    end else if (curve_start && !cal_reset && !busy) begin
       matching  <= 1'b1;
       next_code <= CODE_W'(1);
     end else if (match_valid && match_ready) begin
@@ -192,7 +192,7 @@ module ost_solve_checker #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       curve_running <= 1'b0;
-    end else if (curve_start && !busy) begin
+    end else if (curve_start && !cal_reset && !busy) begin
       curve_running <= 1'b1;
     end else if (curve_done) begin
       curve_running <= 1'b0;
