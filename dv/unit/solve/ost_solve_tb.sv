@@ -101,6 +101,7 @@ module ost_solve_tb;
   logic clk = 1'b0;
   logic rst_n;
   cfg_t cfg;
+  logic [CODE_W:0] limit_min_span;
   int unsigned cycle = 0;
   int errors;
   int checks;
@@ -114,12 +115,13 @@ module ost_solve_tb;
   ost_table_build_if table_build ();
 
   ost_solve u_solve (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cfg  (cfg),
-      .ctrl (solve_ctrl),
-      .read (hist_read),
-      .match(match)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .limit_min_span(limit_min_span),
+      .ctrl          (solve_ctrl),
+      .read          (hist_read),
+      .match         (match)
   );
 
   ost_build u_build (
@@ -375,7 +377,7 @@ module ost_solve_tb;
   task automatic set_limits(input int clip, input int min_span, input int distance,
                             input longint min_bin, input int inl, input int clamp);
     cfg.limit_clip = LIMIT_W'(clip);
-    cfg.limit_min_span = (CODE_W + 1)'(min_span);
+    limit_min_span = (CODE_W + 1)'(min_span);
     cfg.limit_dist = LIMIT_W'(distance);
     cfg.limit_min_bin = BIN_W'(min_bin);
     cfg.limit_inl = ENTRY_W'(inl);
@@ -401,7 +403,7 @@ module ost_solve_tb;
         accepted,
         overrange,
         int'(cfg.limit_clip),
-        int'(cfg.limit_min_span),
+        int'(limit_min_span),
         int'(cfg.limit_dist),
         longint'(cfg.limit_min_bin),
         int'(cfg.limit_tail)
@@ -782,7 +784,7 @@ module ost_solve_tb;
                  i == 0 ? int'(RESULT_AMPLITUDE_LOW) : int'(RESULT_CLIPPING), -1, 0);
       end else begin
         void'(model_stats(accepted, 0, 0, 0, 0, 0, 0));
-        cfg.limit_min_span = 13'd256;
+        limit_min_span = 13'd256;
         cfg.limit_dist = 16'((model_distance() << 16) / accepted) + 16'(i - 2);
         run_case($sformatf("distance limit %0d", i - 2), accepted, 0,
                  i == 2 ? int'(RESULT_TONE_LOCKED) : -1, -1, 0);

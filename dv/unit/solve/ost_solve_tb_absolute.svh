@@ -77,21 +77,22 @@ endtask
 task automatic run_absolute(input string name, input longint accepted, input longint overrange,
                             input int expect_stats, input int expect_build, input int reset_pass,
                             input int reset_at);
-  int model_result;
-  int model_build_result;
-  int start_cycle;
-  int build_cycle;
-  int timeout;
-  int table_index;
-  int writes_before;
-  bit curve_run;
+  int   model_result;
+  int   model_build_result;
+  int   start_cycle;
+  int   build_cycle;
+  int   timeout;
+  int   table_index;
+  int   writes_before;
+  bit   curve_run;
+  logic curve_valid_before;
 
   load_memories();
   model_result = model_stats_absolute(
       accepted,
       overrange,
       int'(cfg.limit_clip),
-      int'(cfg.limit_min_span),
+      int'(limit_min_span),
       int'(cfg.limit_dist),
       longint'(cfg.limit_min_bin),
       int'(cfg.limit_tail),
@@ -226,11 +227,33 @@ task automatic run_absolute(input string name, input longint accepted, input lon
       solve_ctrl.cal_reset <= 1'b1;
       build_ctrl.cal_reset <= 1'b1;
     end
+    curve_valid_before = build_ctrl.curve_valid;
     @(posedge clk);
     solve_ctrl.curve_start <= 1'b0;
     build_ctrl.curve_start <= 1'b0;
     solve_ctrl.cal_reset   <= 1'b0;
     build_ctrl.cal_reset   <= 1'b0;
+
+    // a reset in the start cycle wins, and no pass starts
+    if (reset_pass == 2 && reset_at == 0) begin
+      repeat (64) begin
+        @(negedge clk);
+        busy_dropped += int'(solve_ctrl.busy) + int'(build_ctrl.busy);
+      end
+      check({name, " no pass after a reset at its start"}, longint'(busy_dropped), 0);
+      check({name, " no curve done"}, longint'(solve_curve_done_count + build_curve_done_count), 0);
+      check({name, " no levels"}, longint'(level_beats), 0);
+      check({name, " curve valid kept"}, longint'(build_ctrl.curve_valid),
+            longint'(curve_valid_before));
+      $display("%-28s reset in the cycle of the curve start, no pass", name);
+      level_source = LEVELS_NONE;
+      match_check  = 1'b1;
+      solve_ctrl.mode <= MODE_RELATIVE;
+      build_ctrl.mode <= MODE_RELATIVE;
+      @(posedge clk);
+      return;
+    end
+
     timeout = 0;
     while ((solve_curve_done_count == 0 || build_curve_done_count == 0) && timeout < BUDGET) begin
       if (reset_pass == 2 && reset_at != 0 && timeout == reset_at) begin
