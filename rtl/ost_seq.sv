@@ -40,6 +40,7 @@ module ost_seq #(
   // calibration steps, several per reported state
   typedef enum logic [3:0] {
     STEP_IDLE,
+    STEP_CURVE_WAIT,
     STEP_PREPARE,
     STEP_CLEAR,
     STEP_ACCUMULATE,
@@ -303,15 +304,21 @@ module ost_seq #(
         if (command.start) begin
           mask_d = lane_mask;
           if (first_valid) begin
-            step_d  = STEP_PREPARE;
+            step_d  = curve_finished ? STEP_PREPARE : STEP_CURVE_WAIT;
             lane_d  = first_lane;
             round_d = 1'b1;
           end
         end
       end
-      // a clear or curve pass left running by a calibration reset is never cut short
+      // a curve pass left running by a calibration reset ends before the next calibration starts
+      STEP_CURVE_WAIT: begin
+        if (curve_finished) begin
+          step_d = STEP_PREPARE;
+        end
+      end
+      // a clear left running by a calibration reset is never restarted
       STEP_PREPARE: begin
-        if (spare_free_for_record && !hist_ctrl.clear_busy && !curve_running) begin
+        if (spare_free_for_record && !hist_ctrl.clear_busy) begin
           step_d = STEP_CLEAR;
         end
       end
@@ -576,7 +583,7 @@ module ost_seq #(
   // reported state
   always_comb begin
     case (step_q)
-      STEP_PREPARE, STEP_CLEAR: state = SEQ_CLEAR;
+      STEP_CURVE_WAIT, STEP_PREPARE, STEP_CLEAR: state = SEQ_CLEAR;
       STEP_ACCUMULATE: state = SEQ_ACCUMULATE;
       STEP_STATS: state = SEQ_STATS;
       STEP_CLAIM: state = SEQ_CLAIM;

@@ -57,6 +57,7 @@ module ost_seq_checker #(
   // calibration start and mode, found from the state and the events alone
   logic state_was_clear_q;
   logic ended_q;
+  logic pending_was_q;
   logic start;
   cal_mode_e mode_q;
   logic [31:0] timeout_q;
@@ -92,11 +93,13 @@ module ost_seq_checker #(
     if (!rst_n) begin
       state_was_clear_q <= 1'b0;
       ended_q <= 1'b0;
+      pending_was_q <= 1'b0;
       mode_q <= MODE_RELATIVE;
       timeout_q <= '0;
     end else begin
       state_was_clear_q <= state == SEQ_CLEAR;
       ended_q <= cal_done || cal_refused;
+      pending_was_q <= solve_pending_q || build_pending_q;
       if (start) begin
         mode_q <= mode;
         timeout_q <= ack_timeout;
@@ -104,7 +107,9 @@ module ost_seq_checker #(
     end
   end
 
-  assign start = state == SEQ_CLEAR && (!state_was_clear_q || ended_q);
+  // a calibration that waits for a curve pass starts when the pass ends
+  assign start = state == SEQ_CLEAR && !solve_pending_q && !build_pending_q &&
+      (!state_was_clear_q || ended_q || pending_was_q);
   assign absolute = mode_q == MODE_ABSOLUTE && state != SEQ_IDLE && !start;
 
   // handshake model
