@@ -1887,6 +1887,13 @@ module tb_ost_regs;
     wait_cycles(5);
     write_register(16'h008, 32'h8);
     write_register(16'h008, 32'h11);
+    while (!cal_req) @(posedge clk);
+    if (solve_curve_wait_q != 0 || build_curve_wait_q != 0) begin
+      fail("cal_req rises during the curve pass left by the calibration reset");
+    end
+    if (state_clear_cycle > last_curve_done_cycle) begin
+      fail("the calibration waiting for the curve pass does not show CLEAR");
+    end
     wait_idle();
     expect_outcomes('{'{5, RESULT_RESET_ABORT}, '{5, RESULT_OK}});
     expect_equal("curve passes", curve_passes - passes_before, 3);
