@@ -722,7 +722,9 @@ task automatic test_apb_errors();
   reg_check(REG_LFSR_SEED, 32'hACE1, '1, "LFSR_SEED after a zero write");
   reg_write_strobe(REG_TABLE_SEL, 17, 4'hF, 1'b1);
   reg_check(REG_TABLE_SEL, 0, '1, "TABLE_SEL after a refused write");
-  reg_write_strobe(REG_CTRL, 1 << CTRL_MODE, 4'hF, 1'b1);
+  reg_write_strobe(REG_CTRL, 1 << CTRL_MODE, 4'hF, 1'b0);
+  reg_check(REG_CTRL, 1 << CTRL_MODE, '1, "CTRL.MODE absolute");
+  reg_write(REG_CTRL, 0);
   reg_write_strobe(REG_CTRL, (1 << CTRL_START) | (1 << CTRL_CAL_RESET), 4'hF, 1'b1);
   reg_check(REG_STATUS, 0, 32'h8000_000F, "STATUS after refused starts");
 
@@ -2079,10 +2081,12 @@ task automatic op_registers();
           5
       ))
         0: begin
-          reg_write_strobe(REG_CTRL, (1 << CTRL_MODE) | (commit_policy << CTRL_COMMIT_POLICY), 4'hF,
-                           1'b1);
+          reg_write_strobe(REG_CTRL,
+                           (1 << CTRL_START) | (1 << CTRL_CAL_RESET) | (1 << CTRL_MODE) |
+                           (commit_policy << CTRL_COMMIT_POLICY),
+                           4'hF, 1'b1);
           reg_check(REG_CTRL, commit_policy << CTRL_COMMIT_POLICY, 32'h0000_011F,
-                    "CTRL after the refused absolute mode");
+                    "CTRL after a refused start with the calibration reset");
         end
         1: begin
           reg_read(REG_RECORD_LOG2, old_value);

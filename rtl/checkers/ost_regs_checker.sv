@@ -119,14 +119,14 @@ module ost_regs_checker (
   assert property (@(posedge clk) disable iff (!rst_n) $changed(
       mode
   ) |-> $past(
-      write_done && ctrl_address
+      !rst_n || (write_done && ctrl_address)
   ));
 
   ack_timeout_from_write :
   assert property (@(posedge clk) disable iff (!rst_n) $changed(
       ack_timeout
   ) |-> $past(
-      write_done && ack_timeout_address
+      !rst_n || (write_done && ack_timeout_address)
   ));
 
   absolute_mode_accepted :
