@@ -23,6 +23,13 @@ BIN_W        32         Histogram bin width
 ENTRY_W      16         Table entry, unsigned 12.4 fixed point
 ============ ========== ===============================================
 
+The registers keep the production layout at every size. In a smaller instance the bits that belong
+to sub-ADCs or codes it does not have read 0 and ignore writes: ``LANE_MASK`` holds LANES bits,
+``ORDER_*``, ``MAP*`` and ``LANE_GEN*`` show LANES slots or sub-ADCs, and ``LIM_MIN_SPAN`` holds
+CODE_W + 1 bits with the reset value 2^(CODE_W-4), a sixteenth of the code range. ``CMD.LANE`` keeps
+its four bits, and a COMMIT to a lane of LANES or above is refused with NOT_ALLOWED. The
+windows hold 2^CODE_W bins and 2^(CODE_W-1) table words, repeated through the window's address range.
+
 Clock and resets
 ================
 
