@@ -272,9 +272,11 @@ module ost_regs #(
   // read data is taken in the setup phase, so every register access completes in its access phase
   assign capture = psel && !primed_q;
 
+  // A setup phase in the last cycle of rst_n primes the access phase that follows it, and an
+  // access phase in rst_n is abandoned.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      primed_q <= 1'b0;
+      primed_q <= psel && !penable;
     end else begin
       primed_q <= psel && !(penable && pready);
     end
@@ -330,14 +332,14 @@ module ost_regs #(
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      kind_q   <= KIND_NONE;
-      target_q <= TARGET_NONE;
-      error_q  <= 1'b0;
-    end else if (capture) begin
+    if (capture) begin
       kind_q   <= kind_d;
       target_q <= target_d;
       error_q  <= error_d;
+    end else if (!rst_n) begin
+      kind_q   <= KIND_NONE;
+      target_q <= TARGET_NONE;
+      error_q  <= 1'b0;
     end
   end
 
@@ -737,21 +739,24 @@ module ost_regs #(
     endcase
   end
 
+  // read data, taken in a setup phase in rst_n too
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (capture && !pwrite && kind_d == KIND_REGISTER) begin
+      prdata_q <= read_value;
+    end else if (!rst_n) begin
       prdata_q <= '0;
+    end else if (hist_host.request && hist_host.done) begin
+      prdata_q <= 32'(hist_host.rdata);
+    end else if (table_host.request && table_host.done) begin
+      prdata_q <= table_host.rdata;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture && !pwrite && {paddr[15:2], 2'b00} == ADDR_WORD_INDEX_LO) begin
+      word_index_high_q <= ingress_ctrl.word_index[INDEX_W-1:32];
+    end else if (!rst_n) begin
       word_index_high_q <= '0;
-    end else begin
-      if (capture && !pwrite && kind_d == KIND_REGISTER) begin
-        prdata_q <= read_value;
-        if ({paddr[15:2], 2'b00} == ADDR_WORD_INDEX_LO) begin
-          word_index_high_q <= ingress_ctrl.word_index[INDEX_W-1:32];
-        end
-      end else if (hist_host.request && hist_host.done) begin
-        prdata_q <= 32'(hist_host.rdata);
-      end else if (table_host.request && table_host.done) begin
-        prdata_q <= table_host.rdata;
-      end
     end
   end
 

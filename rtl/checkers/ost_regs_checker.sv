@@ -62,15 +62,16 @@ module ost_regs_checker (
   error_only_with_ready :
   assert property (@(posedge clk) pslverr |-> pready);
 
+  // a setup phase in rst_n counts, so an access phase in init cycle 0 completes at once
   register_access_without_wait :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n && psel && !penable
+      psel && !penable
   ) && psel && penable && register_address |-> pready);
 
   // windows
   table_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      table_request && !table_done |=> table_request &&
+      rst_n && table_request && !table_done |=> table_request &&
       $stable(
       {table_write, table_index, table_addr, table_wdata}
   ));
@@ -85,7 +86,7 @@ module ost_regs_checker (
 
   hist_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hist_request && !hist_done |=> hist_request && $stable(
+      rst_n && hist_request && !hist_done |=> hist_request && $stable(
       {hist_select, hist_bin}
   ));
 
@@ -95,7 +96,7 @@ module ost_regs_checker (
 
   window_ready_after_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (table_request && table_done) || (hist_request && hist_done) |=> pready);
+      rst_n && ((table_request && table_done) || (hist_request && hist_done)) |=> pready);
 
   // commands follow an accepted write by one cycle
   ctrl_command_from_write :
@@ -131,7 +132,7 @@ module ost_regs_checker (
 
   absolute_mode_accepted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      psel && penable && pwrite && pready && ctrl_address && pstrb[0] && ctrl_write_bits[1] &&
+      rst_n && psel && penable && pwrite && pready && ctrl_address && pstrb[0] && ctrl_write_bits[1] &&
       !ctrl_write_bits[0] |-> !pslverr ##1 mode == ost_pkg::MODE_ABSOLUTE);
 
   front_end_read :

@@ -182,7 +182,7 @@ module ost_seq_checker #(
 
   request_falls_after_record :
   assert property (@(posedge clk) disable iff (!rst_n)
-      absolute && last_word |-> ##[1:REQUEST_FALL] !cal_req);
+      rst_n && absolute && last_word |-> ##[1:REQUEST_FALL] !cal_req);
 
   // every wait ends within ACK_TIMEOUT, by the handshake or with ACK_TIMEOUT
   wait_bounded :
@@ -191,12 +191,12 @@ module ost_seq_checker #(
 
   ack_high_times_out :
   assert property (@(posedge clk) disable iff (!rst_n)
-      timer_due && (waiting ? cal_ack_sync : 1'b1) && !cal_reset |->
+      rst_n && timer_due && (waiting ? cal_ack_sync : 1'b1) && !cal_reset |->
       cal_refused ##1 result == RESULT_ACK_TIMEOUT && !cal_req);
 
   ack_timeout_only_when_due :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cal_refused && !cal_reset ##1 result == RESULT_ACK_TIMEOUT |-> $past(
+      rst_n && cal_refused && !cal_reset ##1 result == RESULT_ACK_TIMEOUT |-> $past(
       timer_due
   ));
 
@@ -232,7 +232,7 @@ module ost_seq_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) solve_curve_start == build_curve_start);
 
   curve_start_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) solve_curve_start |=> !solve_curve_start);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && solve_curve_start |=> !solve_curve_start);
 
   curve_after_absolute_build :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -243,7 +243,7 @@ module ost_seq_checker #(
 
   curve_follows_absolute_build :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state == SEQ_SOLVE && !build_start && build_done && build_result == RESULT_OK &&
+      rst_n && state == SEQ_SOLVE && !build_start && build_done && build_result == RESULT_OK &&
       absolute && !cal_reset |=> cal_reset || solve_curve_start);
 
   curve_state_in_absolute :
@@ -260,7 +260,7 @@ module ost_seq_checker #(
 
   arm_right_after_curve :
   assert property (@(posedge clk) disable iff (!rst_n)
-      curve_ended && state == SEQ_CURVE && !cal_reset |=> cal_reset || op == TABLE_OP_ARM_BUILD);
+      rst_n && curve_ended && state == SEQ_CURVE && !cal_reset |=> cal_reset || op == TABLE_OP_ARM_BUILD);
 
   // a clear would overwrite the histograms that a curve pass reads
   no_clear_in_curve :

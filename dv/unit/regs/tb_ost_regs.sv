@@ -1949,10 +1949,22 @@ module tb_ost_regs;
         fail("pready high in reset");
       end
     end
+
+    // a setup phase in the last cycle of rst_n, then the access phase in init cycle 0
+    @(negedge clk);
+    penable = 1'b0;
+    paddr = 16'h000;
+    pwrite = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    penable = 1'b1;
+    @(posedge clk);
+    if (!pready || pslverr || prdata != 32'h4F53_5443) begin
+      fail("a read set up in rst_n does not complete in init cycle 0");
+    end
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
-    rst_n = 1'b1;
     test_init_commands();
 
     // a window access during the sweep waits for it
