@@ -1887,6 +1887,13 @@ module tb_ost_regs;
     wait_cycles(5);
     write_register(16'h008, 32'h8);
     write_register(16'h008, 32'h11);
+    while (!cal_req) @(posedge clk);
+    if (solve_curve_wait_q != 0 || build_curve_wait_q != 0) begin
+      fail("cal_req rises during the curve pass left by the calibration reset");
+    end
+    if (state_clear_cycle > last_curve_done_cycle) begin
+      fail("the calibration waiting for the curve pass does not show CLEAR");
+    end
     wait_idle();
     expect_outcomes('{'{5, RESULT_RESET_ABORT}, '{5, RESULT_OK}});
     expect_equal("curve passes", curve_passes - passes_before, 3);
@@ -1942,10 +1949,22 @@ module tb_ost_regs;
         fail("pready high in reset");
       end
     end
+
+    // a setup phase in the last cycle of rst_n, then the access phase in init cycle 0
+    @(negedge clk);
+    penable = 1'b0;
+    paddr = 16'h000;
+    pwrite = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    penable = 1'b1;
+    @(posedge clk);
+    if (!pready || pslverr || prdata != 32'h4F53_5443) begin
+      fail("a read set up in rst_n does not complete in init cycle 0");
+    end
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
-    rst_n = 1'b1;
     test_init_commands();
 
     // a window access during the sweep waits for it
