@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Floating-point sine code-density levels against the built tables, and residual INL.
 
-Reads the testbench's dump: for each sub-ADC a line "lane L N", then 4,096 lines of code, target
+Reads the testbench's dumps: for each sub-ADC a line "lane L N", then 4,096 lines of code, target
 bin, reference bin, built entry (12.4) and the plant's true lower transition level of that code at
 its input (0 for code 0). Exits non-zero when a limit is missed.
 """
@@ -48,15 +48,15 @@ def sine_levels(target, reference, total):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("dump")
+    parser.add_argument("dumps", nargs="+")
     parser.add_argument("--inl", type=float, default=0.25, help="residual INL limit, LSB")
     parser.add_argument("--agree", type=float, default=1.0 / 16, help="model agreement, LSB")
     parser.add_argument("--outer", type=float, default=0.02, help="codes left out at each end")
     args = parser.parse_args()
 
-    lanes = read_dump(args.dump)
+    lanes = [lane for path in args.dumps for lane in read_dump(path)]
     if not lanes:
-        print(f"FAIL no lanes in {args.dump}")
+        print(f"FAIL no lanes in {' '.join(args.dumps)}")
         return 1
     skip = int(np.ceil(args.outer * CODES))
     measured = np.arange(skip, CODES - skip)

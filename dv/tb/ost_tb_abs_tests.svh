@@ -672,6 +672,7 @@ endtask
 // each lane's histograms, built entries and the plant's true levels.
 task automatic test_abs_acceptance();
   int lanes;
+  int first_lane;
   int record_log2;
   int result;
   int file;
@@ -681,12 +682,13 @@ task automatic test_abs_acceptance();
   bit error;
   int entries[4096];
   if (!$value$plusargs("lanes=%d", lanes)) lanes = 2;
+  if (!$value$plusargs("first_lane=%d", first_lane)) first_lane = 0;
   if (!$value$plusargs("record_log2=%d", record_log2)) record_log2 = 20;
   if (!$value$plusargs("dump=%s", path)) path = "build/dv/abs_acceptance/levels.txt";
   watchdog_limit = cycle + 64'(lanes) * ((64'd9 << record_log2) / 8 + 400_000) + 100_000;
-  note($sformatf("%0d sub-ADCs, 2^%0d words a record%s", lanes, record_log2,
-                 lanes < 16 || record_log2 < 24 ?
-                     ", shorter than the requirement's 16 and 2^24 (make absolute-acceptance)" : ""));
+  note($sformatf("sub-ADCs %0d to %0d, 2^%0d words a record%s", first_lane,
+                 first_lane + lanes - 1, record_log2,
+                 record_log2 < 24 ? ", shorter than the 2^24 of make absolute-acceptance" : ""));
   abs_plant(3000, 2000, 1000, 500);
   abs_limits();
   responder_on();
@@ -696,7 +698,7 @@ task automatic test_abs_acceptance();
     fail($sformatf("cannot open %s", path));
     return;
   end
-  for (int lane = 0; lane < lanes; lane++) begin
+  for (int lane = first_lane; lane < first_lane + lanes; lane++) begin
     calibrate_absolute(lane, record_log2, result);
     if (result != int'(RESULT_OK)) fail($sformatf("lane %0d: model result %0d", lane, result));
     check_histograms($sformatf("lane %0d", lane));
