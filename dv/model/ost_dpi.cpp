@@ -292,3 +292,144 @@ long long model_endpoint_span() { return model.stats().d; }
 int model_gain() { return static_cast<int>(model.stats().gain); }
 
 }  // extern "C"
+
+// Design review case on exact histograms: sub-ADC 0 sits 2 LSB above the others. Its absolute table
+// must agree with sub-ADC 1's at equal inputs, and a relative calibration through the written curve
+// must leave it where the absolute one put it.
+namespace {
+
+constexpr uint64_t kExactTotal = uint64_t{1} << 30;
+
+// counts of one sub-ADC, rounded on the cumulative, from the probability below each input level
+template <typename Below>
+void exact_counts(const ost::Plant& source, int lane, Below below, std::array<double, 4096>& share) {
+  double previous = 0.0;
+  for (int k = 0; k < 4096; ++k) {
+    const double through = k < 4095 ? below(source.input_level(lane, k + 1)) : 1.0;
+    share[k] = through - previous;
+    previous = through;
+  }
+}
+
+void load_counts(ost::Model& target, int select, const std::array<double, 4096>& share) {
+  double sum = 0.0;
+  uint64_t previous = 0;
+  for (int k = 0; k < 4096; ++k) {
+    sum += share[k];
+    const uint64_t through = k < 4095 ? static_cast<uint64_t>(std::llround(sum * kExactTotal)) : kExactTotal;
+    target.set_hist(select, k, static_cast<uint32_t>(through - previous));
+    previous = through;
+  }
+}
+
+struct ReviewCase {
+  bool done = false;
+  int equal_input_milli = 0;
+  int relative_milli = 0;
+  int identity_milli = 0;
+  int relative_peak_milli = 0;
+  int result = -1;
+};
+
+ReviewCase review;
+
+void run_review() {
+  ost::Plant source;
+  source.reset(99);
+  ost::Random draw(7);
+  for (int lane = 0; lane < ost::kLanes; ++lane) source.set_random_inl(lane, 3.0, true);
+  source.set_offset(0, 2.0);
+  const double amplitude = 2068.0;
+  auto sine_below = [&](double level) {
+    return 0.5 + std::asin(std::clamp((level - 2047.5) / amplitude, -1.0, 1.0)) / M_PI;
+  };
+  auto uniform_below = [&](double level) { return std::clamp((level - 300.0) / 3500.0, 0.0, 1.0); };
+
+  std::array<std::array<double, 4096>, ost::kLanes> sine{};
+  std::array<std::array<double, 4096>, ost::kLanes> user{};
+  std::array<double, 4096> sine_mix{};
+  std::array<double, 4096> user_mix{};
+  for (int lane = 0; lane < ost::kLanes; ++lane) {
+    exact_counts(source, lane, sine_below, sine[lane]);
+    exact_counts(source, lane, uniform_below, user[lane]);
+    for (int k = 0; k < 4096; ++k) {
+      sine_mix[k] += sine[lane][k] / ost::kLanes;
+      user_mix[k] += user[lane][k] / ost::kLanes;
+    }
+  }
+
+  // absolute tables of sub-ADCs 0 and 1, and the curve
+  std::array<std::array<int32_t, 4096>, 2> absolute{};
+  std::vector<int32_t> curve(4096);
+  for (int lane = 0; lane < 2; ++lane) {
+    ost::Model calibration;
+    calibration.limits().clip = 0xFFFF;
+    calibration.limits().inl = 0xFFFF;
+    load_counts(calibration, 0, sine[lane]);
+    load_counts(calibration, 1, sine_mix);
+    calibration.set_counts(kExactTotal, 0);
+    review.result = calibration.solve_loaded_absolute();
+    if (review.result != ost::kResultOk) return;
+    for (int k = 0; k < 4096; ++k) absolute[lane][k] = calibration.built_entry(k);
+    for (int j = 0; j < 4096; ++j) curve[j] = calibration.curve(j);
+  }
+
+  // the corrected value of both at the same inputs
+  double sum = 0.0;
+  int count = 0;
+  for (double input = 150.0; input < 3945.0; input += 0.37) {
+    std::array<int, 2> code{};
+    for (int lane = 0; lane < 2; ++lane) {
+      bool overrange = false;
+      source.convert(lane, input, code[lane], overrange);
+    }
+    sum += absolute[0][code[0]] - absolute[1][code[1]];
+    ++count;
+  }
+  review.equal_input_milli = static_cast<int>(std::lround(sum / count / 16.0 * 1000.0));
+
+  // relative calibration of sub-ADC 0 through the curve, and through the identity for contrast
+  for (int pass = 0; pass < 2; ++pass) {
+    ost::Model calibration;
+    calibration.limits().inl = 0xFFFF;
+    calibration.limits().dist = 0xFFFF;
+    if (pass == 0) calibration.set_curve(curve);
+    load_counts(calibration, 0, user[0]);
+    load_counts(calibration, 1, user_mix);
+    calibration.set_counts(kExactTotal, 0);
+    review.result = calibration.solve_loaded(0);
+    if (review.result != ost::kResultOk) return;
+    double shift = 0.0;
+    int peak = 0;
+    const int first = calibration.stats().k_lo + 50;
+    const int last = calibration.stats().k_hi - 50;
+    for (int k = first; k <= last; ++k) {
+      shift += calibration.built_entry(k) - absolute[0][k];
+      peak = std::max(peak, std::abs(calibration.built_entry(k) - absolute[0][k]));
+    }
+    if (pass == 0) review.relative_peak_milli = peak * 1000 / 16;
+    const int milli = static_cast<int>(std::lround(shift / (last - first + 1) / 16.0 * 1000.0));
+    (pass == 0 ? review.relative_milli : review.identity_milli) = milli;
+  }
+  review.done = true;
+}
+
+}  // namespace
+
+extern "C" {
+
+// 0: mean difference of sub-ADCs 0 and 1 at equal inputs, 1: relative minus absolute table of
+// sub-ADC 0 through the curve, 2: the same through the identity curve, 3: the largest difference
+// through the curve, all in 1/1000 LSB; 4: the result code of the case
+int model_review_offset(int quantity) {
+  if (!review.done && review.result < 0) run_review();
+  switch (quantity) {
+    case 0: return review.equal_input_milli;
+    case 1: return review.relative_milli;
+    case 2: return review.identity_milli;
+    case 3: return review.relative_peak_milli;
+    default: return review.done ? ost::kResultOk : review.result;
+  }
+}
+
+}  // extern "C"
