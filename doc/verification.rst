@@ -92,6 +92,120 @@ plan_record            One round of sampled 2^30-word records on three random pl
 whole histograms, so they test the method at record lengths that the simulator cannot reach. The
 RTL is held to the same arithmetic bit for bit by the other tests.
 
+Absolute mode
+=============
+
+Model
+-----
+
+The model carries the arithmetic of *Ostrich-CAL numerics*, section *Absolute mode*, bit for bit:
+the two additions to the statistics checks, the phase quotient, the interpolated cosine table, the
+endpoint gain, the signed levels, the entries with their clamp and checks, and the curve pass. Later
+relative calibrations match through the curve that it writes, and CURVE_CLEAR returns the curve to
+the identity.
+
+The testbench gives the model ``cal_ack`` as seen at the port in every cycle. From
+``RECORD_INDEX`` on, the model steps the LFSR on every valid word, counts a word only when
+``cal_ack`` was high in the 33 cycles around it, and stops at 2^L eligible words. This gives both
+histograms, the counts and the cycle of the last eligible word. The model also gives the cycle in
+which the progress timer fails (restarted at the request and 18 cycles after each eligible word)
+and the histograms up to that cycle. Step 1 is checked at the port, where ``cal_req`` must not rise
+while the synchronized ``cal_ack`` is high.
+
+``make model-selftest`` adds hand-computed absolute cases: cosine entries, phase quotients,
+interpolation, gain, level and entry rounding, the curve level, an ideal sine through ideal levels
+(the identity within one step), a target 2 LSB above the ensemble, both CLIPPING conditions and the
+end-bin limit, the guard window around a glitch, the LFSR over ineligible words and the progress
+timer to the cycle.
+
+Plant and front end
+-------------------
+
+===================== ======================================================================
+Part                  Contents
+===================== ======================================================================
+Calibration sine      Centre 2047.5 LSB, amplitude 2068 LSB (1% over full scale), frequency
+                      the fractional part of m times the golden ratio in cycles per word, with
+                      m drawn from 1,000 to 1,999. A tone of whole cycles per word with a slow
+                      drift stands for a locked tone.
+Sub-ADCs              Bows and steps up to 3 LSB, offsets up to 2 LSB and gains up to 0.1%
+                      either way, 0.5 LSB rms noise
+Front end             ``ost_cal_responder`` answers ``cal_req`` after a set delay, switches
+                      the plant to the sine and back, and raises ``cal_ack`` a set lead
+                      before the first sine word. It can add a front-end latency with
+                      ``cal_ack`` delayed to match or not, a one-cycle glitch, an early drop
+                      with or without return, toggling, a pulse inside the clear and a slow
+                      fall.
+===================== ======================================================================
+
+Tests
+-----
+
+Every test below compares each built table with the model bit for bit, the commit word by word on
+the output, and the counts with the model. Records are 2^16 words unless the table says otherwise.
+
+===================== ======================================================================
+Test                  What it shows
+===================== ======================================================================
+abs_one_lane          Absolute calibration of one sub-ADC from the registers, both
+                      histograms through the window, CURVE_VALID
+abs_curve             CURVE_VALID low during the curve pass and CURVE_CLEAR refused there,
+                      then a relative calibration through the written curve and one after
+                      CURVE_CLEAR (2^17 words). The design review's offset case runs on
+                      exact histograms in the model, because 2^17 words leave several LSB
+                      of reference sampling noise in relative mode.
+abs_refusals          TONE_LOCKED (a tone at fs/16 drifting 1.5 cycles a record),
+                      AMPLITUDE_LOW (half scale, and 1.5 LSB short of full scale with
+                      noise), CLIPPING (by the overrange count and by the end levels),
+                      MISSING_CODE, and the calibration reset in the build and in the curve
+                      pass (2^17 words), each leaving the map and every live table unchanged
+abs_ack_glitch        A one-cycle low of ``cal_ack`` costs exactly 33 words
+abs_ack_drop_return   An early drop for 3,000 cycles and a return within ``ACK_TIMEOUT``
+abs_ack_drop          An early drop without return ends in ACK_TIMEOUT at the model's cycle,
+                      histograms as the model's up to it
+abs_ack_toggle        ``cal_ack`` toggling every 20 cycles lets no word through
+abs_ack_in_clear      ``cal_ack`` up and down within the clear
+abs_ack_slow_fall     The second calibration of a round waits in step 1 for a slow fall, and
+                      fails there with a shorter ``ACK_TIMEOUT``
+abs_sampled           ``ACK_TIMEOUT`` and ``CTRL.MODE`` written during a calibration apply
+                      from the next one
+abs_latency           24 cycles of front-end latency with ``cal_ack`` delayed to match, then
+                      not delayed, which lets 8 user words into the record and moves the table
+abs_budget            From the last eligible word to the arming, and to a refusal, with
+                      histogram reads back to back
+abs_acceptance        The acceptance checks on 2 sub-ADCs with 2^20-word records
+===================== ======================================================================
+
+Acceptance
+----------
+
+``make absolute-acceptance`` calibrates each of the 16 sub-ADCs of one plant with a 2^24-word
+record, one simulation per sub-ADC, and passes the histograms, the built tables and the plant's
+true levels to ``dv/scripts/absolute_levels.py``.
+
+The residual INL of a sub-ADC compares its built entries with its true code centres. The true
+centre of code k is the mean of the plant's true levels k and k+1 at the plant input. It is placed
+on the table's scale by the straight line that takes the true levels 1 and 4095 onto the levels 1
+and 4095 measured from the histograms, which removes the sub-ADC's gain and offset at its end
+levels. The residual INL is the largest difference between an entry and its placed centre over
+codes 82 to 4013, leaving out 2% of the codes at each end, and must be at most 0.25 LSB.
+
+The floating-point model of the script computes the levels with exact cosines and division from
+the same histograms, scaled so that the reference's levels 1 and 4095 land on 0.5 and 4094.5 LSB.
+Its code centres, limited to the entry range, must lie within 1/16 LSB of every built entry.
+
+==================================== ============= =========== =========================
+Run                                  Residual INL  Model       Target
+==================================== ============= =========== =========================
+``make test`` (abs_acceptance, 2     0.145 LSB     0.038 LSB   0.25 LSB, 1/16 LSB
+sub-ADCs, 2^20 words)
+``make absolute-acceptance``         not complete              0.25 LSB, 1/16 LSB
+==================================== ============= =========== =========================
+
+``abs_budget`` measured 11,071 cycles from the last eligible word to the arming, curve pass
+included, and 6,681 cycles to an INL_LIMIT refusal, with histogram reads back to back (one every
+16 cycles during the solve), against 16,384.
+
 Unit benches
 ============
 
