@@ -160,7 +160,8 @@ abs_refusals          TONE_LOCKED (a tone at fs/16 drifting 1.5 cycles a record)
                       MISSING_CODE, and the calibration reset in the build and in the curve
                       pass (2^17 words), each leaving the map and every live table unchanged
 abs_ack_glitch        A one-cycle low of ``cal_ack`` costs exactly 33 words
-abs_ack_drop_return   An early drop for 3,000 cycles and a return within ``ACK_TIMEOUT``
+abs_ack_drop_return   An early drop for 3,000 cycles and a return within ``ACK_TIMEOUT``,
+                      with 20 histogram reads in the pause that cost no word
 abs_ack_drop          An early drop without return ends in ACK_TIMEOUT at the model's cycle,
                       histograms as the model's up to it
 abs_ack_toggle        ``cal_ack`` toggling every 20 cycles lets no word through

@@ -413,8 +413,8 @@ task automatic expect_ack_timeout(input int lane, input int record_log2, input i
     fail($sformatf("%s: the model's progress timer never fails (%0d)", name, failure));
     return;
   end
-  if (u_responder.request_fall < failure || u_responder.request_fall > failure + 2)
-    fail($sformatf("%s: cal_req fell in cycle %0d, the timer fails in cycle %0d", name,
+  if (u_responder.request_fall != failure + 1)
+    fail($sformatf("%s: cal_req low from cycle %0d, the timer fails in cycle %0d", name,
                    u_responder.request_fall, failure));
   if (model_accumulate_absolute(abs_record_index, record_log2, lane, lfsr_seed, failure) == 0)
     fail($sformatf("%s: the record up to the failure is not in the taken words", name));
@@ -457,12 +457,35 @@ task automatic test_abs_ack_glitch();
     fail($sformatf("the glitch cost %0d words, not 33", model_record_words() - 65536));
 endtask
 
+// Histogram reads while cal_ack is low take no eligible word, so the record stays whole.
 task automatic test_abs_ack_drop_return();
   int lane;
+  int result;
+  int lfsr_seed;
+  int commits;
+  longint drop;
+  logic [31:0] data;
+  bit error;
   handshake_setup(lane);
   u_responder.drop_after = 4000;
   u_responder.drop_length = 3000;
-  ack_record(lane, 16, 20_000, "early drop and return");
+  lfsr_seed = random_seed();
+  commits = model_commits();
+  start_absolute(16'(1 << lane), 16, lfsr_seed, 0, 20_000);
+  while (u_responder.request_rise < start_cycle) @(posedge clk);
+  drop = u_responder.request_rise + u_responder.rise_delay + u_responder.drop_after;
+  while (cycle < drop + 100) @(posedge clk);
+  repeat (20) begin
+    apb_transfer(1'b0, HIST_WINDOW + 16'(4 * setup_draw(4096)), '0, 4'h0, 1'b0, data, error);
+    if (error || last_waits > HIST_READ_BOUND)
+      fail($sformatf("histogram read in a pause: %0d wait states, pslverr %0d", last_waits, error));
+  end
+  if (cycle > drop + u_responder.drop_length - 40) fail("the reads ran past the pause");
+  predict_absolute(lane, 16, lfsr_seed, 1'b1, result);
+  note($sformatf("early drop and return: %0d words for the record, result %0d",
+                 model_record_words(), result));
+  check_calibration(lane, result, commits);
+  check_histograms("early drop and return");
 endtask
 
 task automatic test_abs_ack_drop();
