@@ -129,17 +129,17 @@ before their RTL was written, with worked cases in a NumPy re-implementation of 
 4  The guard window assumed zero front-end latency. At 20 cycles    Medium   The interface bounds the offset between          None yet
    of latency every window lets user words in and leaves 3.7 LSB            cal_ack edges and the sine's words at 16
    of error, still accepted.                                                cycles, and a longer latency delays cal_ack.
-5  No timer ran when cal_ack rose and fell during the clear, or     Medium   One progress timer while cal_req is high and     None yet
-   toggled faster than the 33-cycle guard, so the calibration               the record not full, restarted at the request
-   hung.                                                                    and at each eligible word.
-6  A calibration reset in the curve pass left the identity curve,   Medium   A started curve pass runs to its end.            None yet
+5  No timer ran when cal_ack rose and fell during the clear, or     Medium   One progress timer while cal_req is high and     Registers unit bench: no ack, a toggle
+   toggled faster than the 33-cycle guard, so the calibration               the record not full, restarted at the request     faster than the guard, pauses, to the
+   hung.                                                                    and at each eligible word.                        cycle
+6  A calibration reset in the curve pass left the identity curve,   Medium   A started curve pass runs to its end.            Registers unit bench, scheduler side
    bringing back a bow that an earlier absolute round had removed.
-7  Arming "in the cycle after the build ends" contradicted the      Low      Arming follows the curve pass in absolute mode,  None yet
+7  Arming "in the cycle after the build ends" contradicted the      Low      Arming follows the curve pass in absolute mode,  Registers unit bench, scheduler checker
    curve pass that comes first.                                             stated in every place.
 8  The D check sat after LOW_BIN_COUNT in one document and with     Low      CLIPPING, first, names the D check.              None yet
    CLIPPING in the other.
-9  ACK_TIMEOUT was not defined to the cycle, nor a write of it in   Low      Timers defined to the cycle. ACK_TIMEOUT is      None yet
-   a wait.                                                                  sampled at the start of each calibration.
+9  ACK_TIMEOUT was not defined to the cycle, nor a write of it in   Low      Timers defined to the cycle. ACK_TIMEOUT is      Registers unit bench, mode and timeout
+   a wait.                                                                  sampled at the start of each calibration.         taken at the start
 10 Which word a histogram read costs was undefined in absolute      Low      The interface states the freedom: a word of the  None yet
    mode, where words reach the histograms later.                            last 24 cycles or none, never an ineligible one.
 11 The accuracy budget understated the cosine term and left out     Low      Budget corrected: about 0.052 LSB worst case     None yet

@@ -124,7 +124,6 @@ package ost_pkg;
     logic [31:0] boundary_timeout;
     logic [31:0] ack_timeout;
     logic [LIMIT_W-1:0] limit_clip;
-    logic [CODE_W:0] limit_min_span;
     logic [LIMIT_W-1:0] limit_dist;
     logic [BIN_W-1:0] limit_min_bin;
     logic [ENTRY_W-1:0] limit_inl;

@@ -21,6 +21,7 @@ module ost_regs #(
     output ost_pkg::cfg_t cfg,
     output ost_pkg::command_t command,
     output logic [LANES-1:0] lane_mask,
+    output logic [CODE_W:0] limit_min_span,
     output logic [$clog2(LANES)-1:0] command_lane,
     output logic command_lane_valid,
     ost_ingress_ctrl_if.regs ingress_ctrl,
@@ -610,6 +611,7 @@ module ost_regs #(
 
   // configuration out
   assign lane_mask = lane_mask_q;
+  assign limit_min_span = limit_min_span_q;
 
   always_comb begin
     cfg = '0;
@@ -622,7 +624,6 @@ module ost_regs #(
     cfg.boundary_timeout = boundary_timeout_q;
     cfg.ack_timeout = ack_timeout_q;
     cfg.limit_clip = limit_clip_q;
-    cfg.limit_min_span = $bits(cfg.limit_min_span)'(limit_min_span_q);
     cfg.limit_dist = limit_dist_q;
     cfg.limit_min_bin = limit_min_bin_q;
     cfg.limit_inl = limit_inl_q;

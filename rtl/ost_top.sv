@@ -41,6 +41,7 @@ module ost_top #(
   ost_pkg::cfg_t cfg;
   ost_pkg::command_t command;
   logic [LANES-1:0] lane_mask;
+  logic [CODE_W:0] limit_min_span;
   logic [$clog2(LANES)-1:0] command_lane;
   logic command_lane_valid;
   ost_pkg::events_t seq_events;
@@ -179,7 +180,7 @@ module ost_top #(
       .clk           (clk),
       .rst_n         (rst_n),
       .cfg           (cfg),
-      .limit_min_span(cfg.limit_min_span[CODE_W:0]),
+      .limit_min_span(limit_min_span),
       .ctrl          (solve_ctrl),
       .read          (hist_read),
       .match         (match)
@@ -244,6 +245,7 @@ module ost_top #(
       .cfg               (cfg),
       .command           (command),
       .lane_mask         (lane_mask),
+      .limit_min_span    (limit_min_span),
       .command_lane      (command_lane),
       .command_lane_valid(command_lane_valid),
       .ingress_ctrl      (ingress_ctrl),

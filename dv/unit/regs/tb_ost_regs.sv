@@ -41,6 +41,7 @@ module tb_ost_regs;
   cfg_t cfg;
   command_t command;
   logic [LANES-1:0] lane_mask;
+  logic [CODE_W:0] limit_min_span;
   logic [LANE_W-1:0] command_lane;
   logic command_lane_valid;
   events_t seq_events;
@@ -121,6 +122,7 @@ module tb_ost_regs;
       .cfg               (cfg),
       .command           (command),
       .lane_mask         (lane_mask),
+      .limit_min_span    (limit_min_span),
       .command_lane      (command_lane),
       .command_lane_valid(command_lane_valid),
       .ingress_ctrl      (ingress_ctrl),
@@ -968,7 +970,7 @@ module tb_ost_regs;
     expect_equal("cfg.boundary_timeout", cfg.boundary_timeout, model[16'h02C]);
     expect_equal("cfg.ack_timeout", cfg.ack_timeout, model[16'h030]);
     expect_equal("cfg.limit_clip", cfg.limit_clip, model[16'h040]);
-    expect_equal("cfg.limit_min_span", cfg.limit_min_span, model[16'h044]);
+    expect_equal("limit_min_span", limit_min_span, model[16'h044]);
     expect_equal("cfg.limit_dist", cfg.limit_dist, model[16'h048]);
     expect_equal("cfg.limit_min_bin", cfg.limit_min_bin, model[16'h04C]);
     expect_equal("cfg.limit_inl", cfg.limit_inl, model[16'h050]);
@@ -1953,10 +1955,10 @@ module tb_ost_regs;
     // a setup phase in the last cycle of rst_n, then the access phase in init cycle 0
     @(negedge clk);
     penable = 1'b0;
-    paddr = 16'h000;
-    pwrite = 1'b0;
+    paddr   = 16'h000;
+    pwrite  = 1'b0;
     @(negedge clk);
-    rst_n = 1'b1;
+    rst_n   = 1'b1;
     penable = 1'b1;
     @(posedge clk);
     if (!pready || pslverr || prdata != 32'h4F53_5443) begin
