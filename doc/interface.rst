@@ -304,6 +304,11 @@ Code Name           Refused when
 11   CANCELLED      The host cancelled the armed commit
 ==== ============== ==========================================================================
 
+A tone exactly at a multiple of fs/16 gives each sub-ADC one constant code. In absolute mode its end
+bins are then empty and the calibration is refused with AMPLITUDE_LOW. TONE_LOCKED names a tone near
+such a frequency that still sweeps the range within the record, which the sub-ADCs see with
+different distributions.
+
 A refused calibration leaves the map and every live table unchanged. A spare that the build had
 claimed becomes FREE.
 
