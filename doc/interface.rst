@@ -501,5 +501,8 @@ ROUND_DONE       The last lane of the mask ends, or at once for an empty mask. A
 ================ ================================================================================
 
 ``SEQ_STATE`` encodes 0 IDLE, 1 CLEAR, 2 ACCUMULATE, 3 STATS, 4 CLAIM, 5 SOLVE,
-6 WAIT_COMMIT, 7 CURVE. A write to ``CTRL`` with START while a calibration runs, or with CAL_RESET and
+6 WAIT_COMMIT, 7 CURVE. ``STATUS.BUSY`` is high while a round runs (from the command cycle of START
+to the end of its last calibration) and while a curve pass runs. A curve pass that runs on after a
+calibration reset shows SEQ_STATE CURVE until it ends, unless a START has been taken meanwhile, whose
+calibration shows CLEAR while it waits for the pass. INIT_BUSY is high during the init sweep. A write to ``CTRL`` with START while a calibration runs, or with CAL_RESET and
 START together, is refused with PSLVERR.
