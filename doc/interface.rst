@@ -311,6 +311,11 @@ Code Name           Refused when
 11   CANCELLED      The host cancelled the armed commit
 ==== ============== ==========================================================================
 
+A tone exactly at a multiple of fs/16 gives each sub-ADC one constant code. In absolute mode its end
+bins are then empty and the calibration is refused with AMPLITUDE_LOW. TONE_LOCKED names a tone near
+such a frequency that still sweeps the range within the record, which the sub-ADCs see with
+different distributions.
+
 A refused calibration leaves the map and every live table unchanged. A spare that the build had
 claimed becomes FREE.
 
@@ -503,5 +508,8 @@ ROUND_DONE       The last lane of the mask ends, or at once for an empty mask. A
 ================ ================================================================================
 
 ``SEQ_STATE`` encodes 0 IDLE, 1 CLEAR, 2 ACCUMULATE, 3 STATS, 4 CLAIM, 5 SOLVE,
-6 WAIT_COMMIT, 7 CURVE. A write to ``CTRL`` with START while a calibration runs, or with CAL_RESET and
+6 WAIT_COMMIT, 7 CURVE. ``STATUS.BUSY`` is high while a round runs (from the command cycle of START
+to the end of its last calibration) and while a curve pass runs. A curve pass that runs on after a
+calibration reset shows SEQ_STATE CURVE until it ends, unless a START has been taken meanwhile, whose
+calibration shows CLEAR while it waits for the pass. INIT_BUSY is high during the init sweep. A write to ``CTRL`` with START while a calibration runs, or with CAL_RESET and
 START together, is refused with PSLVERR.
