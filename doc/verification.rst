@@ -155,8 +155,8 @@ abs_curve             CURVE_VALID low during the curve pass and CURVE_CLEAR refu
                       exact histograms in the model, because 2^17 words leave several LSB
                       of reference sampling noise in relative mode.
 abs_refusals          TONE_LOCKED (a tone at fs/16 drifting 1.5 cycles a record),
-                      AMPLITUDE_LOW (half scale, and 1.5 LSB short of full scale with
-                      noise), CLIPPING (by the overrange count and by the end levels),
+                      AMPLITUDE_LOW (a tone exactly at fs/16, half scale, and 1.5 LSB short
+                      of full scale with noise), CLIPPING (by the overrange count and by the end levels),
                       MISSING_CODE, and the calibration reset in the build and in the curve
                       pass (2^17 words), each leaving the map and every live table unchanged
 abs_ack_glitch        A one-cycle low of ``cal_ack`` costs exactly 33 words

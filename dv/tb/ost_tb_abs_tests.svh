@@ -331,6 +331,8 @@ task automatic test_abs_refusals();
 
   plant_calibration_tone(2_047_500, OVERDRIVE_MILLI, 1, 3 << 13);
   abs_refusal(lane, 16, int'(RESULT_TONE_LOCKED), "tone at fs/16 drifting 1.5 cycles a record");
+  plant_calibration_tone(2_047_500, OVERDRIVE_MILLI, 1, 0);
+  abs_refusal(lane, 16, int'(RESULT_AMPLITUDE_LOW), "tone exactly at fs/16");
 
   plant_calibration_sine(2_047_500, 1_000_000, 1234);
   abs_refusal(lane, 16, int'(RESULT_AMPLITUDE_LOW), "sine at half scale");
