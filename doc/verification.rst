@@ -148,7 +148,8 @@ the output, and the counts with the model. Records are 2^16 words unless the tab
 Test                  What it shows
 ===================== ======================================================================
 abs_one_lane          Absolute calibration of one sub-ADC from the registers, both
-                      histograms through the window, CURVE_VALID
+                      histograms through the window, CURVE_VALID, FRONT_END, and a second
+                      calibration of the same sub-ADC
 abs_curve             CURVE_VALID low during the curve pass and CURVE_CLEAR refused there,
                       then a relative calibration through the written curve and one after
                       CURVE_CLEAR (2^17 words). The design review's offset case runs on
@@ -157,8 +158,9 @@ abs_curve             CURVE_VALID low during the curve pass and CURVE_CLEAR refu
 abs_refusals          TONE_LOCKED (a tone at fs/16 drifting 1.5 cycles a record),
                       AMPLITUDE_LOW (a tone exactly at fs/16, half scale, and 1.5 LSB short
                       of full scale with noise), CLIPPING (by the overrange count and by the end levels),
-                      MISSING_CODE, and the calibration reset in the build and in the curve
-                      pass (2^17 words), each leaving the map and every live table unchanged
+                      MISSING_CODE, and the calibration reset in the accumulation (cal_req
+                      low from the cycle after it), in the build and in the curve pass (2^17
+                      words), each leaving the map and every live table unchanged
 abs_ack_glitch        A one-cycle low of ``cal_ack`` costs exactly 33 words
 abs_ack_drop_return   An early drop for 3,000 cycles and a return within ``ACK_TIMEOUT``,
                       with 20 histogram reads in the pause that cost no word

@@ -229,6 +229,9 @@ endtask
 task automatic test_abs_one_lane();
   int lane;
   int result;
+  int lfsr_seed;
+  int commits;
+  logic [31:0] status;
   abs_plant(3000, 2000, 1000, 500);
   abs_limits();
   responder_on();
@@ -238,6 +241,16 @@ task automatic test_abs_one_lane();
   calibrate_absolute(lane, 16, result);
   if (result != int'(RESULT_OK)) fail($sformatf("the model refused with %0d", result));
   check_histograms("one lane");
+  reg_check(REG_FRONT_END, 32'h0, 32'h3, "FRONT_END after the calibration");
+
+  // cal_req and the synchronized cal_ack during a second record of the same sub-ADC
+  lfsr_seed = random_seed();
+  commits = model_commits();
+  start_absolute(16'(1 << lane), 16, lfsr_seed, 0, ABS_TIMEOUT);
+  poll_state(SEQ_ACCUMULATE, status);
+  reg_check(REG_FRONT_END, 32'h3, 32'h3, "FRONT_END in the accumulation");
+  predict_absolute(lane, 16, lfsr_seed, 1'b1, result);
+  check_calibration(lane, result, commits);
   wait_cycles(2000);
 endtask
 
@@ -350,6 +363,20 @@ task automatic test_abs_refusals();
   plant_missing_code(lane, 1300);
   abs_refusal(lane, 16, int'(RESULT_MISSING_CODE), "missing code");
   plant_random_inl(lane, 1500, 1);
+
+  // calibration reset in the accumulation: cal_req falls at once
+  start_absolute(16'(1 << lane), 16, random_seed(), 0, ABS_TIMEOUT);
+  poll_state(SEQ_ACCUMULATE, status);
+  reg_write(REG_CTRL, (1 << CTRL_CAL_RESET) | (1 << CTRL_MODE));
+  reset_cycle = last_access_cycle + 1;
+  wait_cycles(8);
+  if (u_responder.request_fall < u_responder.request_rise || u_responder.request_fall > reset_cycle + 2)
+    fail($sformatf("cal_req low from cycle %0d, the CAL_RESET command cycle is %0d",
+                   u_responder.request_fall, reset_cycle));
+  wait_idle(status);
+  if (status[11:8] != RESULT_RESET_ABORT)
+    fail($sformatf("reset in the accumulation: RESULT %0d", status[11:8]));
+  check_live_tables();
 
   // calibration reset in the build: the spare is freed with unknown content
   lfsr_seed = random_seed();
