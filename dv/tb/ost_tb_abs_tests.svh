@@ -119,7 +119,7 @@ endtask
 task automatic check_request_fall(input string name);
   longint last;
   last = model_last_eligible_cycle();
-  repeat (CAL_REQ_FALL_BOUND + 8) @(posedge clk);
+  repeat (int'(CAL_REQ_FALL_BOUND) + 8) @(posedge clk);
   if (u_responder.request_fall < u_responder.request_rise)
     fail($sformatf("%s: cal_req still high %0d cycles after the last eligible word", name,
                    cycle - last));
