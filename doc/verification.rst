@@ -202,8 +202,12 @@ Run                                  Residual INL  Model       Target
 ==================================== ============= =========== =========================
 ``make test`` (abs_acceptance, 2     0.145 LSB     0.038 LSB   0.25 LSB, 1/16 LSB
 sub-ADCs, 2^20 words)
-``make absolute-acceptance``         not complete              0.25 LSB, 1/16 LSB
+``make absolute-acceptance`` (16     0.063 LSB     0.038 LSB   0.25 LSB, 1/16 LSB
+sub-ADCs, 2^24 words)
 ==================================== ============= =========== =========================
+
+The figures are the worst sub-ADC of seed 1. Every table of the long run also matched the model
+bit for bit, and the run took 35 minutes with two simulations at a time.
 
 ``abs_budget`` measured 11,071 cycles from the last eligible word to the arming, curve pass
 included, and 6,681 cycles to an INL_LIMIT refusal, with histogram reads back to back (one every
