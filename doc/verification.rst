@@ -159,8 +159,11 @@ abs_refusals          TONE_LOCKED (a tone at fs/16 drifting 1.5 cycles a record)
                       AMPLITUDE_LOW (a tone exactly at fs/16, half scale, and 1.5 LSB short
                       of full scale with noise), CLIPPING (by the overrange count and by the end levels),
                       MISSING_CODE, and the calibration reset in the accumulation (cal_req
-                      low from the cycle after it), in the build and in the curve pass (2^17
-                      words), each leaving the map and every live table unchanged
+                      low from the cycle after it) and in the build (2^17 words), each leaving
+                      the map and every live table unchanged
+abs_curve_reset       The calibration reset in the curve pass (2^17 words): the pass runs to
+                      its end as SEQ_STATE CURVE with BUSY, the curve is valid, and a START
+                      taken meanwhile waits in CLEAR and matches through the new curve
 abs_ack_glitch        A one-cycle low of ``cal_ack`` costs exactly 33 words
 abs_ack_drop_return   An early drop for 3,000 cycles and a return within ``ACK_TIMEOUT``,
                       with 20 histogram reads in the pause that cost no word

@@ -327,6 +327,56 @@ task automatic test_abs_curve();
   calibrate_lane(0, 17, random_seed(), result);
 endtask
 
+// A calibration reset in the curve pass of an accepted calibration. With start_relative, a relative
+// calibration is started at once and must show CLEAR until the pass ends.
+int relative_seed;
+
+task automatic curve_reset_case(input int lane, input bit start_relative);
+  int result;
+  int lfsr_seed;
+  int wrong;
+  longint reset_cycle;
+  logic [31:0] status;
+  logic [31:0] first_wrong;
+  lfsr_seed = random_seed();
+  start_absolute(16'(1 << lane), 17, lfsr_seed, 0, ABS_TIMEOUT);
+  predict_absolute(lane, 17, lfsr_seed, 1'b1, result);
+  if (result != int'(RESULT_OK)) fail($sformatf("reset in the curve pass: model result %0d", result));
+  do reg_read(REG_STATUS, status); while (status[3:0] != SEQ_CURVE && status[STATUS_BUSY]);
+  if (status[3:0] != SEQ_CURVE) fail("SEQ_STATE CURVE never seen");
+  reg_write(REG_CTRL, (1 << CTRL_CAL_RESET) | (1 << CTRL_MODE));
+  reset_cycle = last_access_cycle + 1;
+  if (result == int'(RESULT_OK)) model_abort_build(1);
+  if (start_relative) begin
+    relative_seed = random_seed();
+    start_calibration(lane, 16, relative_seed, 0);
+  end
+
+  wrong = 0;
+  first_wrong = '0;
+  do begin
+    reg_read(REG_STATUS, status);
+    if (!status[STATUS_CURVE_VALID] &&
+        (status[3:0] != (start_relative ? SEQ_CLEAR : SEQ_CURVE) || !status[STATUS_BUSY])) begin
+      if (wrong == 0) first_wrong = status;
+      wrong++;
+    end
+  end while (!status[STATUS_CURVE_VALID] && cycle < reset_cycle + SOLVE_BUDGET);
+  note($sformatf("CAL_RESET command cycle %0d, CURVE_VALID %0d %0d cycles later", reset_cycle,
+                 status[STATUS_CURVE_VALID], cycle - reset_cycle));
+  if (wrong > 0)
+    fail($sformatf("in the curve pass after the reset STATUS read 0x%08h (SEQ_STATE %0d, BUSY %0d), expected SEQ_STATE %0d and BUSY",
+                   first_wrong, first_wrong[3:0], first_wrong[STATUS_BUSY],
+                   start_relative ? SEQ_CLEAR : SEQ_CURVE));
+  if (!start_relative) begin
+    wait_idle(status);
+    if (status[11:8] != RESULT_RESET_ABORT)
+      fail($sformatf("reset in the curve pass: RESULT %0d", status[11:8]));
+    check_curve_valid("reset in the curve pass");
+    check_live_tables();
+  end
+endtask
+
 // refusals in absolute mode after an accepted calibration, so that the curve is valid throughout
 task automatic test_abs_refusals();
   longint reset_cycle;
@@ -393,31 +443,26 @@ task automatic test_abs_refusals();
   check_live_tables();
   check_curve_valid("reset in the build");
 
-  // calibration reset in the curve pass: the pass ends and the curve is valid
-  lfsr_seed = random_seed();
-  start_absolute(16'(1 << lane), 17, lfsr_seed, 0, ABS_TIMEOUT);
-  predict_absolute(lane, 17, lfsr_seed, 1'b1, result);
-  if (result != int'(RESULT_OK)) fail($sformatf("reset in the curve pass: model result %0d", result));
-  do reg_read(REG_STATUS, status); while (status[3:0] != SEQ_CURVE && status[STATUS_BUSY]);
-  if (status[3:0] != SEQ_CURVE) fail("SEQ_STATE CURVE never seen");
-  reg_write(REG_CTRL, (1 << CTRL_CAL_RESET) | (1 << CTRL_MODE));
-  reset_cycle = last_access_cycle + 1;
-  if (result == int'(RESULT_OK)) model_abort_build(1);
-  do reg_read(REG_STATUS, status);
-  while (!status[STATUS_CURVE_VALID] && cycle < reset_cycle + SOLVE_BUDGET);
-  note($sformatf("CURVE_VALID %0d in cycle %0d after the reset, SEQ_STATE %0d, BUSY %0d",
-                 status[STATUS_CURVE_VALID], cycle - reset_cycle, status[3:0], status[STATUS_BUSY]));
-  wait_idle(status);
-  if (status[11:8] != RESULT_RESET_ABORT)
-    fail($sformatf("reset in the curve pass: RESULT %0d", status[11:8]));
-  check_curve_valid("reset in the curve pass");
-  check_live_tables();
+endtask
+
+// Calibration reset in the curve pass: the pass ends, shown as CURVE and BUSY, and the curve is
+// valid. Then the same with a relative START taken during the pass, which waits in CLEAR and
+// matches through the curve that the pass wrote.
+task automatic test_abs_curve_reset();
+  int lane;
+  int result;
+  abs_plant(1500, 0, 0, 500);
+  abs_limits();
+  responder_on();
+  wait_init_done();
+  lane = setup_draw(LANES);
+  curve_reset_case(lane, 1'b0);
   check_table(model_spare(), 1);
 
-  // the curve written by that pass carries the next relative calibration
   plant_sine(2_047_500, 1_900_000, 38_627);
   set_limit(REG_LIM_INL, REL_LIM_INL);
-  calibrate_lane(lane, 16, random_seed(), result);
+  curve_reset_case(lane, 1'b1);
+  finish_calibration(lane, 16, relative_seed, result);
   if (result != int'(RESULT_OK)) check_table(model_spare(), 1);
 endtask
 
@@ -799,7 +844,7 @@ function automatic bit absolute_test(input string name);
   case (name)
     "abs_one_lane", "abs_curve", "abs_refusals", "abs_ack_glitch", "abs_ack_drop_return",
         "abs_ack_drop", "abs_ack_toggle", "abs_ack_in_clear", "abs_ack_slow_fall",
-        "abs_sampled", "abs_latency", "abs_budget", "abs_acceptance":
+        "abs_sampled", "abs_latency", "abs_budget", "abs_acceptance", "abs_curve_reset":
     return 1'b1;
     default: return 1'b0;
   endcase
@@ -811,6 +856,7 @@ task automatic run_absolute_test();
     "abs_one_lane": test_abs_one_lane();
     "abs_curve": test_abs_curve();
     "abs_refusals": test_abs_refusals();
+    "abs_curve_reset": test_abs_curve_reset();
     "abs_ack_glitch": test_abs_ack_glitch();
     "abs_ack_drop_return": test_abs_ack_drop_return();
     "abs_ack_drop": test_abs_ack_drop();
