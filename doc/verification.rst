@@ -166,7 +166,8 @@ abs_curve_reset       The calibration reset in the curve pass (2^17 words): the 
                       taken meanwhile waits in CLEAR and matches through the new curve
 abs_ack_glitch        A one-cycle low of ``cal_ack`` costs exactly 33 words
 abs_ack_drop_return   An early drop for 3,000 cycles and a return within ``ACK_TIMEOUT``,
-                      with 20 histogram reads in the pause that cost no word
+                      with 20 histogram reads in the pause that cost no word, and 7% of the
+                      cycles without a valid word
 abs_ack_drop          An early drop without return ends in ACK_TIMEOUT at the model's cycle,
                       histograms as the model's up to it
 abs_ack_toggle        ``cal_ack`` toggling every 20 cycles lets no word through
@@ -174,7 +175,7 @@ abs_ack_in_clear      ``cal_ack`` up and down within the clear
 abs_ack_slow_fall     The second calibration of a round waits in step 1 for a slow fall, and
                       fails there with a shorter ``ACK_TIMEOUT``
 abs_sampled           ``ACK_TIMEOUT`` and ``CTRL.MODE`` written during a calibration apply
-                      from the next one
+                      from the next one, with 10% of the cycles without a valid word
 abs_latency           24 cycles of front-end latency with ``cal_ack`` delayed to match, then
                       not delayed, which lets 8 user words into the record and moves the table
 abs_budget            From the last eligible word to the arming, and to a refusal, with

@@ -541,6 +541,7 @@ task automatic test_abs_ack_drop_return();
   logic [31:0] data;
   bit error;
   handshake_setup(lane);
+  valid_percent = 93;
   u_responder.drop_after = 4000;
   u_responder.drop_length = 3000;
   lfsr_seed = random_seed();
@@ -660,6 +661,7 @@ task automatic test_abs_sampled();
   logic [31:0] status;
   longint failure;
   abs_two_lanes(lanes[0], lanes[1]);
+  valid_percent = 90;
 
   // both calibrations pause for 5,000 cycles and only the first has the long timeout
   u_responder.drop_after = 4000;
