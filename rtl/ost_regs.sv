@@ -644,7 +644,7 @@ module ost_regs #(
     status_word[28] = table_status.armed;
     status_word[29] = curve_valid;
     status_word[30] = table_status.init_busy || hist_status.init_busy;
-    status_word[31] = seq_busy;
+    status_word[31] = seq_busy || seq_state == ost_pkg::SEQ_CURVE;
 
     params_word = '0;
     params_word[7:0] = 8'(LANES);

@@ -590,7 +590,7 @@ module ost_seq #(
       STEP_SOLVE: state = SEQ_SOLVE;
       STEP_CURVE: state = SEQ_CURVE;
       STEP_ARM, STEP_WAIT_COMMIT: state = SEQ_WAIT_COMMIT;
-      default: state = SEQ_IDLE;
+      default: state = curve_running ? SEQ_CURVE : SEQ_IDLE;
     endcase
   end
 

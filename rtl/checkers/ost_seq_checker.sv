@@ -260,7 +260,7 @@ module ost_seq_checker #(
 
   arm_right_after_curve :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && curve_ended && state == SEQ_CURVE && !cal_reset |=> cal_reset || op == TABLE_OP_ARM_BUILD);
+      rst_n && curve_ended && state == SEQ_CURVE && busy && !cal_reset |=> cal_reset || op == TABLE_OP_ARM_BUILD);
 
   // a clear would overwrite the histograms that a curve pass reads
   no_clear_in_curve :
@@ -276,7 +276,8 @@ module ost_seq_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) state inside {[SEQ_IDLE : SEQ_CURVE]});
 
   idle_when_not_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) !busy |-> state == SEQ_IDLE);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !busy |-> state == (solve_pending_q || build_pending_q ? SEQ_CURVE : SEQ_IDLE));
 
   // table operation port
   op_legal :

@@ -609,7 +609,7 @@ module tb_ost_regs;
       arm_due_q <= 1'b0;
     end else begin
       if (absolute_bench) begin
-        arm_due_q <= seq_state == SEQ_CURVE && !table_ctrl.cal_reset &&
+        arm_due_q <= seq_state == SEQ_CURVE && seq_busy && !table_ctrl.cal_reset &&
             ((solve_curve_done_q && (build_curve_done_q || build_curve_wait_q == 0)) ||
              (build_curve_done_q && solve_curve_wait_q == 0));
       end else begin
@@ -1876,7 +1876,7 @@ module tb_ost_regs;
     wait_cycles(2);
     expect_outcomes('{'{5, RESULT_RESET_ABORT}});
     expect_equal("spare after a reset in the curve pass", spare_state_q, SPARE_FREE);
-    check_register(16'h070, {20'b0, 4'(RESULT_RESET_ABORT), 8'h50}, 32'h8000_0FFF);
+    check_register(16'h070, {1'b1, 19'b0, 4'(RESULT_RESET_ABORT), 8'h57}, 32'h8000_0FFF);
     write_register(16'h060, 32'h80);
     check_register(16'h064, {23'b0, 1'b1, 4'b0, 4'd1});
     wait_cycles(300);
