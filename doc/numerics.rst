@@ -140,7 +140,8 @@ For a histogram h with cumulative counts C and the accepted count N, and k = 1 t
     q(k) = floor(C(k-1) * 2^20 / N)                     (21 bits, 0 <= q(k) <= 2^20)
 
 N has 33 bits. When N = 2^32 the division is exact as q(k) = floor(C(k-1) / 2^12). q(k) = 2^20
-exactly when C(k-1) = N.
+exactly when C(k-1) = N, and q(k) = 2^20 is also taken when C(k-1) > N, which only histograms whose
+sums disagree can give.
 
 Cosine
 ------
@@ -174,7 +175,9 @@ transition k relative to the lower endpoint, in units of 2^-10 LSB, is::
     v(k)  = u(k) - u1                                     (signed, |v(k)| <= 2^21, 23 bits)
     Lf(k) = floor(2047 * v(k) * g / 2^29)                 (signed, |Lf(k)| < 2^23, 24 bits)
 
-with floor toward minus infinity, so that transition level k sits at 0.5 + Lf(k) / 1024 LSB. For the
+with floor toward minus infinity, so that transition level k sits at 0.5 + Lf(k) / 1024 LSB. The
+factor 2047 is 2^(CODE_W-1) - 1, the ideal distance of the endpoints over two, so a smaller instance
+keeps the same endpoint scale. For the
 reference, Lf(1) = 0 and Lf(4095) <= 4094 * 1024. The product v * g has 43 bits and the product with
 2047 has 54, and both are exact.
 
