@@ -27,7 +27,6 @@ SYNTH_LEFS = $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef \
   $(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef $(ADDITIONAL_LEFS)
 SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_SDC = $(SDC_FILE)
-SYNTH_EFFORT ?= medium
 
 # tests
 TEST_LIST := dv/tests/list.txt
@@ -85,7 +84,6 @@ elab: $(BUILD)/elab/macros.v
 synth:
 	mkdir -p $(BUILD)/synth
 	$(call synth_run,$(RTL_LIST),ost_top,$(BUILD)/synth)
-	@grep -h "FLOW-040" $(BUILD)/synth/synth.log || true
 	@echo "synth: reports in $(BUILD)/synth/"
 
 # register bits of the netlist that are still unknown after reset, from unknown inputs

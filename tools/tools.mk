@@ -6,6 +6,7 @@ EQCHECK ?= eqcheck
 
 SIM_FLAGS ?=
 SYNTH_THREADS ?= $(JOBS)
+SYNTH_EFFORT ?= medium
 
 # sim_run: build dir, file lists, C++ sources, top, seed, plusargs, and the module that starts in a
 # random two-state (ost_top when left out). sim.status reads "refused" when the build failed.
@@ -24,7 +25,8 @@ elab_run = $(SYNTH) lint --top $(2) --rules chip --no-latches --portable --clock
 synth_run = SYNTH_TOP=$(2) SYNTH_OUT=$(3) SYNTH_LISTS="$(1)" SYNTH_LIBS="$(SYNTH_LIBS)" \
   SYNTH_LEFS="$(SYNTH_LEFS)" SYNTH_SDC=$(SYNTH_SDC) SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
   SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_EFFORT=$(SYNTH_EFFORT) \
-  $(SYNTH) tools/synth.tcl > $(3)/synth.log 2>&1 || { tail -n 40 $(3)/synth.log; exit 1; }
+  $(SYNTH) tools/synth.tcl > $(3)/synth.log 2>&1 || { tail -n 40 $(3)/synth.log; exit 1; }; \
+  grep -h "FLOW-040" $(3)/synth.log || true
 
 TEAM_TOOLS := $(SIM) $(SYNTH) $(PNR) $(EQCHECK)
 
