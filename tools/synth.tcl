@@ -29,10 +29,10 @@ foreach list_file $env(SYNTH_LISTS) {
 }
 read_rtl -top $top -ignore_assertions {*}$sources
 
-set_design_rules -same_polarity
+set_design_rules -same_polarity -keep_macros
 set_reset_inputs rst_n
 read_sdc $env(SYNTH_SDC)
-synthesize -effort $env(SYNTH_EFFORT) -removed $out/removed.txt
+synthesize -effort $env(SYNTH_EFFORT) -removed $out/removed.txt -stages $out/stages
 
 report_results > $out/results.txt
 report_estimate -path_count 20 > $out/estimate.txt
