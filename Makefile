@@ -38,6 +38,7 @@ ALL_TESTS := $(addprefix unit-,$(UNIT_BENCHES)) $(TOP_TESTS)
 
 -include dv/dv.mk
 -include $(wildcard dv/unit/*/unit.mk)
+include syn/syn.mk
 
 .PHONY: all tools lint $(addprefix lint-,$(LINT_BUILDS)) test one elab synth reset-check mutants mutants-draw clean FORCE
 
@@ -90,6 +91,7 @@ synth:
 reset-check:
 	$(call reset_check_run,$(BUILD)/synth/ost_top.v,ost_top,$(BUILD)/synth/reset_check.txt)
 	@head -n 3 $(BUILD)/synth/reset_check.txt
+	@$(MAKE) --no-print-directory reset-outputs
 
 # tests
 # A unit bench is the file list dv/unit/NAME/files.f (or the folder's one .f file) with the C++ files

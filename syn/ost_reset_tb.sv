@@ -1,0 +1,104 @@
+// Every register starts unknown. rst_n is held low with every other input unknown, then released with
+// the control inputs idle and the data inputs still unknown.
+module ost_reset_tb;
+  import ost_pkg::*;
+
+  localparam int unsigned USER_W = 1 + GEN_W + LANES;
+  localparam int unsigned RESET_CYCLES = 4;
+  localparam int unsigned IDLE_CYCLES = 16;
+
+  logic clk;
+  logic rst_n;
+  logic [LANES*CODE_W-1:0] adc_code;
+  logic [LANES-1:0] adc_overrange;
+  logic adc_valid;
+  logic acq_boundary;
+  logic [LANES*ENTRY_W-1:0] m_axis_tdata;
+  logic [USER_W-1:0] m_axis_tuser;
+  logic m_axis_tvalid;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [APB_DATA_W-1:0] pwdata;
+  logic [APB_DATA_W/8-1:0] pstrb;
+  logic [2:0] pprot;
+  logic [APB_DATA_W-1:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic cal_req;
+  logic cal_ack;
+  logic irq;
+
+  ost_top u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .adc_code     (adc_code),
+      .adc_overrange(adc_overrange),
+      .adc_valid    (adc_valid),
+      .acq_boundary (acq_boundary),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tuser (m_axis_tuser),
+      .m_axis_tvalid(m_axis_tvalid),
+      .paddr        (paddr),
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .pwdata       (pwdata),
+      .pstrb        (pstrb),
+      .pprot        (pprot),
+      .prdata       (prdata),
+      .pready       (pready),
+      .pslverr      (pslverr),
+      .cal_req      (cal_req),
+      .cal_ack      (cal_ack),
+      .irq          (irq)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // control outputs
+  logic [4:0] control;
+  assign control = {m_axis_tvalid, pready, pslverr, cal_req, irq};
+
+  int errors;
+
+  task automatic check(input string phase, input int cycle);
+    if ($isunknown(control)) begin
+      errors++;
+      $display("FAIL %s cycle %0d: tvalid %b pready %b pslverr %b cal_req %b irq %b", phase, cycle,
+               m_axis_tvalid, pready, pslverr, cal_req, irq);
+    end
+  endtask
+
+  initial begin
+    errors = 0;
+    rst_n = 1'b0;
+    {adc_code, adc_overrange, adc_valid, acq_boundary} = 'x;
+    {paddr, psel, penable, pwrite, pwdata, pstrb, pprot, cal_ack} = 'x;
+
+    // reset
+    repeat (RESET_CYCLES) @(posedge clk);
+    @(negedge clk);
+    check("reset", RESET_CYCLES);
+
+    // idle after reset
+    rst_n = 1'b1;
+    {adc_valid, acq_boundary, psel, penable, cal_ack} = '0;
+    for (int cycle = 1; cycle <= IDLE_CYCLES; cycle++) begin
+      @(negedge clk);
+      check("idle", cycle);
+    end
+
+    if (errors == 0) begin
+      $display("PASS control outputs known after %0d reset cycles and %0d idle cycles", RESET_CYCLES,
+               IDLE_CYCLES);
+    end else begin
+      $error("%0d checks with unknown control outputs", errors);
+    end
+    $finish;
+  end
+endmodule
