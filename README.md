@@ -56,14 +56,22 @@ arithmetic in *Ostrich-CAL numerics* and the structure in *Ostrich-CAL architect
 
 Each figure names the make target that measured it. Synthesis figures are for the ASAP7 slow corner
 (RVT SS libraries) at 575 MHz, by the estimate of layout that synthesis makes, with 50 ps of setup
-uncertainty held back for the layout.
+uncertainty held back for the layout. Layout figures are for the whole block after routing and
+extraction, at the WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C) corners, with the same 50 ps.
 
 | Figure | Value | Target |
 |---|---|---|
-| Cells, of which registers | 45,726, of which 9,780 | `make synth` |
-| Area | 129,349 um2, with 34 `fakeram7_2048x39` and 32 `fakeregfile_128x64` | `make synth` |
-| Setup at 1,739 ps | met with 18 ps to spare beyond the 50 ps uncertainty | `make synth` |
+| Cells, of which registers | 45,410, of which 9,780 | `make synth` |
+| Area | 136,033 um2, with 36 `fakeram7_2048x39` and 32 `fakeregfile_128x64` | `make synth` |
+| Setup at 1,739 ps | met with 24 ps to spare beyond the 50 ps uncertainty | `make synth` |
+| Cells after layout (fill and tap cells left out) | 57,408, area 138,518 um2, die 588.1 um square | `make layout` |
+| Setup slack, WC and BC | +73.7 ps and +308.6 ps, no negative slack | `make layout` |
+| Hold slack, WC and BC | +42.1 ps and +17.2 ps, no negative slack | `make layout` |
+| Router violations, routed nets | 0, and 61,513 of 61,513 signal nets routed | `make layout` |
+| Netlist against RTL | equivalent, synthesized and routed, every macro compared at its pins | `make eqcheck` |
+| Top-level test on the synthesized netlist, from unknown register values | identity passes | `make gate-sim` |
 | Register bits unknown after four clocks of reset | 7,231 in 117 datapath registers | `make reset-check` |
+| Control outputs after reset, from unknown values | known in the last reset cycle and the 16 idle cycles after it | `make reset-check` |
 | Correction latency | 6 cycles on every slot, before and after every commit | `make test` (identity and every top-level test) |
 | Reset to first output | word presented in init cycle 2,048 appears in cycle 2,054 | `make test` (identity) |
 | Histogram clear | 2,048 cycles | `make test` (clear_timing) |
@@ -72,6 +80,24 @@ uncertainty held back for the layout.
 | Common-curve drift over 100 relative rounds, 2^24-word records | 0.21 LSB rms (a reference after correction gives 5.7 LSB rms) | `make test` (plan_drift) |
 | One-round spur fall on sampled 2^30-word histograms, three random plants with bows and steps up to 3 LSB, 0.5 LSB noise | 21.6 to 25.5 dB | `make test` (plan_record) |
 | Mutants (deliberate one-line test bugs) | 29 of 30 caught, 1 waived with its reason | `make mutants` |
+
+## Layout
+
+The block is laid out whole, at full size, from one configuration (`syn/config.mk`) and one set of
+constraints (`syn/ost_top.sdc`), although it exceeds 40,000 cells. The die is square and sized for
+40% utilization, which the macros take almost entirely. The macros are placed by
+`syn/macro_place.tcl` rather than by the macro placer. The tall table memories stand in a row along
+the bottom and a row along the top, and the histogram memories in a row across the middle. Every
+macro has its pins on one edge, so the macros stand back to back in pairs with each pin edge facing
+a channel as wide as the row leaves (17.8 um across the middle and 21.1 um at the top and
+bottom). M5 is blocked over each pin edge, because a via dropped onto one of the
+histogram memories' pins needs an M4 patch that reaches the macro's own supply rails. Without that
+blockage the router was left with about 3,600 violations at those pins.
+
+Every port has a minimum and a maximum delay (5% and 25% of the period), `rst_n` included, and the
+layout buffers the fan-out of `rst_n`. The port delays are set on a virtual clock of the same period,
+which the layout gives the latency of its own clock tree, as if the registers beyond the ports sat
+on a tree like this one. There are no timing exceptions.
 
 ## Building and testing
 
@@ -89,7 +115,12 @@ make mutants MUTANT_UNITS="units whose tests pass"
 | `make test` | Unit benches (`dv/unit/`) and top-level tests (`dv/tests/list.txt`) in parallel, on fixed seeds, from a random start state, with assertions on; ends with "N passed, M failed" |
 | `make one TEST=name` | One test, by the name that `make test` reports (`unit-hist`, `identity.2`) |
 | `make synth` | Full-size synthesis for ASAP7 at the slow corner and 575 MHz; reports in `build/synth/` |
-| `make reset-check` | After `make synth`: netlist register bits still unknown after four clocks of reset |
+| `make reset-check` | After `make synth`: netlist register bits still unknown after four clocks of reset, then the control outputs (`m_axis_tvalid`, `pready`, `pslverr`, `cal_req`, `irq`) in a simulation of the netlist from unknown values |
+| `make pnr` | Release sign-off, outside the CI run: `synth`, `layout`, `signoff`, `eqcheck`, `gate-sim` and `reset-check` in turn, each run even if an earlier one fails; fails if any fails |
+| `make layout` | Place and route of the synthesized netlist under OpenROAD-flow-scripts, to GDS; results and reports in `build/pnr/` |
+| `make signoff` | After `make layout`: fails unless every net is routed, the router reports no violation, and setup and hold slack are not negative at WC and BC |
+| `make eqcheck` | After `make layout`: proves the synthesized and the routed netlist equal to the RTL |
+| `make gate-sim` | After `make synth`: the top-level test identity on the netlist, from unknown register values |
 | `make mutants` | Runs the deliberate faults of `dv/mutants/mutants.tsv`, each in a copy of the tree, against the test named in its row |
 
 Tests listed in `dv/tests/known_failures.txt` still run and are reported, but do not fail the run.
@@ -100,8 +131,8 @@ Tool versions, and which tool runs each step, are given in `tools/README.rst`.
 | Item | Reason |
 |---|---|
 | Absolute mode is not built | The sine code-density solve, the cal_req/cal_ack handshake with its guard window and timeouts, and the curve pass are missing. `CTRL.MODE` = 1 is refused and `cal_req` stays low. |
-| The common curve is never written | Only the curve pass of absolute mode writes it, so relative mode always uses the identity curve and synthesis removes the two curve memories. |
+| The common curve is never written | Only the curve pass of absolute mode writes it, so relative mode always uses the identity curve. Synthesis keeps the two curve memories, unread, so that the layout holds every macro. |
 | The 20 dB spur figure of the requirements is not measured on the RTL | It needs records of 2^30 words a sub-ADC (16 lanes, over 10^10 cycles), beyond the simulator. The arithmetic is measured on sampled and exact histograms (plan_record, plan_spur) and the RTL is held to it bit for bit on short records. The margin is small: 21.6 dB on the worst of three random plants at 2^30 words, and 2^28 words fall short. |
 | The 200-commit acceptance run has no cal_ack delays | commits_200 makes over 200 commits a seed, but cal_ack delays need absolute mode. |
-| Formal proofs, line and branch coverage, layout and equivalence | Not yet part of the flow. Timing is the synthesis estimate only. |
+| Formal proofs, line and branch coverage | Not yet part of the flow. |
 | One mutant waived | Row 18 changes a reset value that is never observed (argued by reading, not proved). |
