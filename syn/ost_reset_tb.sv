@@ -66,8 +66,9 @@ module ost_reset_tb;
 
   int errors;
 
+  // in reset every control output is low, and after it each one is known
   task automatic check(input string phase, input int cycle);
-    if ($isunknown(control)) begin
+    if ($isunknown(control) || (phase == "reset" && control != '0)) begin
       errors++;
       $display("FAIL %s cycle %0d: tvalid %b pready %b pslverr %b cal_req %b irq %b", phase, cycle,
                m_axis_tvalid, pready, pslverr, cal_req, irq);
@@ -94,10 +95,10 @@ module ost_reset_tb;
     end
 
     if (errors == 0) begin
-      $display("PASS control outputs known after %0d reset cycles and %0d idle cycles", RESET_CYCLES,
-               IDLE_CYCLES);
+      $display("PASS control outputs low in reset cycle %0d and known for %0d idle cycles",
+               RESET_CYCLES, IDLE_CYCLES);
     end else begin
-      $error("%0d checks with unknown control outputs", errors);
+      $error("%0d checks failed", errors);
     end
     $finish;
   end

@@ -71,7 +71,7 @@ extraction, at the WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C) corners, wit
 | Netlist against RTL | equivalent, synthesized and routed, every macro compared at its pins | `make eqcheck` |
 | Top-level test on the synthesized netlist, from unknown register values | identity passes | `make gate-sim` |
 | Register bits unknown after four clocks of reset | 7,231 in 117 datapath registers | `make reset-check` |
-| Control outputs after reset, from unknown values | known in the last reset cycle and the 16 idle cycles after it | `make reset-check` |
+| Control outputs in and after reset, from unknown values | low in the fourth reset cycle, known in the 16 idle cycles after it | `make reset-check` |
 | Correction latency | 6 cycles on every slot, before and after every commit | `make test` (identity and every top-level test) |
 | Reset to first output | word presented in init cycle 2,048 appears in cycle 2,054 | `make test` (identity) |
 | Histogram clear | 2,048 cycles | `make test` (clear_timing) |
