@@ -61,16 +61,16 @@ extraction, at the WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C) corners, wit
 
 | Figure | Value | Target |
 |---|---|---|
-| Cells, of which registers | 45,410, of which 9,780 | `make synth` |
-| Area | 136,033 um2, with 36 `fakeram7_2048x39` and 32 `fakeregfile_128x64` | `make synth` |
-| Setup at 1,739 ps | met with 24 ps to spare beyond the 50 ps uncertainty | `make synth` |
-| Cells after layout (fill and tap cells left out) | 57,408, area 138,518 um2, die 588.1 um square | `make layout` |
-| Setup slack, WC and BC | +73.7 ps and +308.6 ps, no negative slack | `make layout` |
-| Hold slack, WC and BC | +42.1 ps and +17.2 ps, no negative slack | `make layout` |
-| Router violations, routed nets | 0, and 61,513 of 61,513 signal nets routed | `make layout` |
+| Cells, of which registers | 70,211, of which 15,612 | `make synth` |
+| Area | 139,560 um2, with 36 `fakeram7_2048x39` and 32 `fakeregfile_128x64` | `make synth` |
+| Setup at 1,739 ps | met with 3 ps to spare beyond the 50 ps uncertainty | `make synth` |
+| Cells after layout (fill and tap cells left out) | 83,581, area 142,351 um2, die 595.6 um square | `make layout` |
+| Setup slack, WC and BC | +70.7 ps and +361.7 ps, no negative slack | `make layout` |
+| Hold slack, WC and BC | +34.3 ps and +8.8 ps, no negative slack | `make layout` |
+| Router violations, routed nets | 0, and 89,284 of 89,284 signal nets routed | `make layout` |
 | Netlist against RTL | equivalent, synthesized and routed, every macro compared at its pins | `make eqcheck` |
 | Top-level test on the synthesized netlist, from unknown register values | identity passes | `make gate-sim` |
-| Register bits unknown after four clocks of reset | 7,231 in 117 datapath registers | `make reset-check` |
+| Register bits unknown after four clocks of reset | 12,710 in 173 datapath registers | `make reset-check` |
 | Control outputs in and after reset, from unknown values | low in the fourth reset cycle, known in the 16 idle cycles after it | `make reset-check` |
 | Correction latency | 6 cycles on every slot, before and after every commit | `make test` (identity and every top-level test) |
 | Reset to first output | word presented in init cycle 2,048 appears in cycle 2,054 | `make test` (identity) |
@@ -89,7 +89,7 @@ constraints (`syn/ost_top.sdc`), although it exceeds 40,000 cells. The die is sq
 `syn/macro_place.tcl` rather than by the macro placer. The tall table memories stand in a row along
 the bottom and a row along the top, and the histogram memories in a row across the middle. Every
 macro has its pins on one edge, so the macros stand back to back in pairs with each pin edge facing
-a channel as wide as the row leaves (17.8 um across the middle and 21.1 um at the top and
+a channel as wide as the row leaves (18.2 um across the middle and 21.9 um at the top and
 bottom). M5 is blocked over each pin edge, because a via dropped onto one of the
 histogram memories' pins needs an M4 patch that reaches the macro's own supply rails. Without that
 blockage the router was left with about 3,600 violations at those pins.
