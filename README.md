@@ -70,7 +70,7 @@ extraction, at the WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C) corners, wit
 | Router violations, routed nets | 0, and 89,284 of 89,284 signal nets routed | `make layout` |
 | Netlist against RTL | equivalent, synthesized and routed, every macro compared at its pins | `make eqcheck` |
 | Top-level test on the synthesized netlist, from unknown register values | identity passes | `make gate-sim` |
-| Register bits unknown after four clocks of reset | 12,710 in 173 datapath registers | `make reset-check` |
+| Register bits unknown after four clocks of reset | 12,710 in 173 registers (among them `u_regs.primed_q`, `kind_q` and `error_q`, which take the APB inputs in the last reset cycle) | `make reset-check` |
 | Control outputs in and after reset, from unknown values | low in the fourth reset cycle, known in the 16 idle cycles after it | `make reset-check` |
 | Correction latency | 6 cycles on every slot, before and after every commit | `make test` (identity and every top-level test) |
 | Reset to first output | word presented in init cycle 2,048 appears in cycle 2,054 | `make test` (identity) |
