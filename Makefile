@@ -27,7 +27,6 @@ SYNTH_LEFS = $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef \
   $(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef $(ADDITIONAL_LEFS)
 SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_SDC = $(SDC_FILE)
-SYNTH_EFFORT ?= medium
 
 # tests
 TEST_LIST := dv/tests/list.txt
@@ -39,6 +38,7 @@ ALL_TESTS := $(addprefix unit-,$(UNIT_BENCHES)) $(TOP_TESTS)
 
 -include dv/dv.mk
 -include $(wildcard dv/unit/*/unit.mk)
+include syn/syn.mk
 
 .PHONY: all tools lint $(addprefix lint-,$(LINT_BUILDS)) test one elab synth reset-check mutants mutants-draw clean FORCE
 
@@ -85,13 +85,13 @@ elab: $(BUILD)/elab/macros.v
 synth:
 	mkdir -p $(BUILD)/synth
 	$(call synth_run,$(RTL_LIST),ost_top,$(BUILD)/synth)
-	@grep -h "FLOW-040" $(BUILD)/synth/synth.log || true
 	@echo "synth: reports in $(BUILD)/synth/"
 
 # register bits of the netlist that are still unknown after reset, from unknown inputs
 reset-check:
 	$(call reset_check_run,$(BUILD)/synth/ost_top.v,ost_top,$(BUILD)/synth/reset_check.txt)
 	@head -n 3 $(BUILD)/synth/reset_check.txt
+	@$(MAKE) --no-print-directory reset-outputs
 
 # tests
 # A unit bench is the file list dv/unit/NAME/files.f (or the folder's one .f file) with the C++ files
