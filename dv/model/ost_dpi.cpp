@@ -69,6 +69,29 @@ void plant_sine(int center_milli, int amplitude_milli, int frequency_ppm) {
   plant.set_signal(signal);
 }
 
+// sine of exactly `bin` cycles in `length` samples, for coherent captures
+void plant_sine_bin(int center_milli, int amplitude_milli, int bin, int length) {
+  ost::Signal signal;
+  signal.kind = ost::kSignalSine;
+  signal.center = milli(center_milli);
+  signal.amplitude = milli(amplitude_milli);
+  signal.frequency = static_cast<double>(bin) / length;
+  signal.phase = 6.283185307179586 * setup_random.uniform();
+  plant.set_signal(signal);
+}
+
+// a comb signal, built up by plant_comb_add
+void plant_comb(int center_milli) {
+  ost::Signal signal;
+  signal.kind = ost::kSignalComb;
+  signal.center = milli(center_milli);
+  plant.set_signal(signal);
+}
+
+void plant_comb_add(int fundamental_ppb, int tones, int peak_milli) {
+  plant.signal().combs.push_back(ost::make_comb(fundamental_ppb * 1e-9, tones, milli(peak_milli)));
+}
+
 void plant_constant(int code) {
   ost::Signal signal;
   signal.kind = ost::kSignalConstant;

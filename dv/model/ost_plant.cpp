@@ -33,6 +33,23 @@ double Random::gaussian() {
   return radius * std::cos(2.0 * M_PI * u2);
 }
 
+Comb make_comb(double fundamental, int tones, double peak) {
+  constexpr int kPoints = 1 << 18;
+  Comb comb;
+  comb.fundamental = fundamental;
+  comb.period.assign(kPoints, 0.0);
+  for (int m = 1; m <= tones; ++m) {
+    const double phase = -M_PI * m * (m - 1) / tones;
+    const int harmonic = 2 * m - 1;
+    for (int i = 0; i < kPoints; ++i)
+      comb.period[i] += std::cos(2.0 * M_PI * harmonic * i / kPoints + phase);
+  }
+  double largest = 0.0;
+  for (double value : comb.period) largest = std::max(largest, std::fabs(value));
+  for (double& value : comb.period) value *= peak / largest;
+  return comb;
+}
+
 Plant::Plant() { reset(1); }
 
 void Plant::reset(uint64_t seed) {
@@ -116,6 +133,18 @@ double Plant::analog(int lane) {
     case kSignalSine:
       return signal_.center +
              signal_.amplitude * std::sin(2.0 * M_PI * signal_.frequency * t + signal_.phase);
+    case kSignalComb: {
+      double sum = signal_.center;
+      for (const Comb& comb : signal_.combs) {
+        const double cycles = comb.fundamental * t;
+        const double position = (cycles - std::floor(cycles)) * comb.period.size();
+        const size_t index = static_cast<size_t>(position) % comb.period.size();
+        const size_t next = (index + 1) % comb.period.size();
+        const double fraction = position - std::floor(position);
+        sum += comb.period[index] + fraction * (comb.period[next] - comb.period[index]);
+      }
+      return sum;
+    }
     default:
       return 0.0;
   }

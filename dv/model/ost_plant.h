@@ -40,7 +40,19 @@ enum SignalKind {
   kSignalConstant = 2,
   kSignalSine = 3,
   kSignalRawCodes = 4,
+  kSignalComb = 5,
 };
+
+// the first n odd harmonics of a fundamental, one period tabulated
+struct Comb {
+  double fundamental = 0.0;  // cycles per sample
+  std::vector<double> period;
+};
+
+// Schroeder phases keep the crest factor low, and odd harmonics alone make the amplitude
+// distribution symmetric, so the codes from center - peak to center + peak are covered evenly
+Comb make_comb(double fundamental, int tones, double peak);
+
 
 struct Signal {
   SignalKind kind = kSignalUniform;
@@ -55,6 +67,7 @@ struct Signal {
   std::array<double, 8> tone_phase{};
   int constant = 0;
   double overrange_probability = 0.0;
+  std::vector<Comb> combs;
 };
 
 class Plant {

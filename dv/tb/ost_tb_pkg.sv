@@ -117,6 +117,18 @@ package ost_tb_pkg;
     input int amplitude_milli,
     input int frequency_ppm
   );
+  import "DPI-C" function void plant_sine_bin(
+    input int center_milli,
+    input int amplitude_milli,
+    input int bin,
+    input int length
+  );
+  import "DPI-C" function void plant_comb(input int center_milli);
+  import "DPI-C" function void plant_comb_add(
+    input int fundamental_ppb,
+    input int tones,
+    input int peak_milli
+  );
   import "DPI-C" function void plant_constant(input int code);
   import "DPI-C" function void plant_missing_code(
     input int lane,
