@@ -39,13 +39,18 @@ $(DV_BUILD)/model_selftest: dv/model/ost_model_selftest.cpp dv/model/ost_model.c
 
 .PHONY: model-selftest
 
-# Spur acceptance: one round of 16 calibrations on broadband input, then the sine captures before
-# and after it through the NumPy measurement. Hours in simulation at the default record, so it stays
-# out of the test list.
-SPUR_RECORD_LOG2 ?= 24
+# Spur acceptance: one round of 16 calibrations, coherent sine captures before and after it, and
+# the FFT measurement. The model keeps every word of the run (about 72 bytes each), so memory
+# rather than time limits the record: 2^20 words a calibration peaks near 4 GB.
+SPUR_RECORD_LOG2 ?= 20
+SPUR_INPUT ?= comb
+SPUR_SEED ?= 1
+SPUR_DIR = $(DV_BUILD)/spurs-$(SPUR_INPUT)-$(SPUR_RECORD_LOG2)-$(SPUR_SEED)
 
 spurs-acceptance: FORCE
-	$(call sim_run,$(DV_BUILD)/spurs,$(DV_FILE_LISTS),$(CHECKER_FILES) $(DV_CPP),ost_tb,1,+test=spurs +seed=1 +lanes=16 +record_log2=$(SPUR_RECORD_LOG2) +capture=$(DV_BUILD)/spurs/capture)
-	python3 dv/scripts/spurs.py $(DV_BUILD)/spurs/capture.before.txt $(DV_BUILD)/spurs/capture.after.txt
+	$(call sim_run,$(SPUR_DIR),$(DV_FILE_LISTS),$(CHECKER_FILES) $(DV_CPP),ost_tb,$(SPUR_SEED),+test=spurs +seed=$(SPUR_SEED) +lanes=16 +record_log2=$(SPUR_RECORD_LOG2) +input=$(SPUR_INPUT) +capture=$(SPUR_DIR)/capture)
+	@grep -q "^PASS test=spurs" $(SPUR_DIR)/sim.log
+	$(PYTHON) dv/scripts/spurs.py $(SPUR_DIR)/capture.before.txt $(SPUR_DIR)/capture.after.txt | tee $(SPUR_DIR)/spurs.txt
 
 .PHONY: spurs-acceptance
+

@@ -921,25 +921,39 @@ task automatic test_spare_access();
   if (result == int'(RESULT_OK)) check_table(model_spare(), 1);
 endtask
 
-// one round over the sub-ADCs on uniform broadband input, with sine captures of 4,096 words before and
-// after it for the spur measurement (+capture=PREFIX). The round's size comes from +lanes=N (16)
-// and +record_log2=L (12); the spur target of the requirements needs a full round at about L = 24.
+// One round over the sub-ADCs with coherent sine captures of 4,096 words before and after it
+// (+capture=PREFIX). +lanes=N (16) and +record_log2=L (16) size the round. +input=comb (the default)
+// gives a slow comb of 8 odd harmonics carrying the amplitude, about 16 periods a record, plus a
+// 2 LSB comb with its harmonics spread up to 0.45 fs and none at a multiple of fs/16. The reference
+// draws one of the 16 samples of a word, so any input that moves within a word fills it like a
+// random input, with its sampling noise. +input=uniform gives random broadband input.
 task automatic test_spurs();
   int lanes;
   int record_log2;
+  string input_kind;
   int lanes_seen  [$];
   int accepted;
   int lfsr_seed;
   if (!$value$plusargs("lanes=%d", lanes)) lanes = 16;
-  if (!$value$plusargs("record_log2=%d", record_log2)) record_log2 = 12;
+  if (!$value$plusargs("record_log2=%d", record_log2)) record_log2 = 16;
+  if (!$value$plusargs("input=%s", input_kind)) input_kind = "comb";
   watchdog_limit = 64'd1 << 40;
-  inl_plant(3000, 1'b1, 300);
+  inl_plant(3000, 1'b1, 500);
   valid_percent = 100;
-  plant_sine(2_048_000, 1_800_000, 10_987);
+  plant_sine_bin(2_047_500, 1_950_000, 6007, 65536);
   wait_init_done();
   capture("before", 4096);
 
-  plant_uniform(100_000, 4_000_000);
+  if (input_kind == "uniform") begin
+    plant_uniform(50_000, 4_045_000);
+  end else if (input_kind == "comb") begin
+    plant_comb(2_047_500);
+    plant_comb_add(int'(16.37e9 / 2.0 ** (record_log2 + 4)), 8, 1_998_000);
+    plant_comb_add(29_950_000, 8, 2_000);
+  end else begin
+    fail($sformatf("unknown input %s", input_kind));
+    return;
+  end
   lfsr_seed = random_seed();
   set_limit(REG_LIM_INL, 'hFFFF);
   reg_write(REG_RECORD_LOG2, record_log2);
@@ -947,14 +961,16 @@ task automatic test_spurs();
   reg_write(REG_LANE_MASK, (1 << lanes) - 1);
   reg_write(REG_CTRL, 1 << CTRL_START);
   follow_round(record_log2, lfsr_seed, 0, lanes_seen, accepted);
-  note($sformatf("%0d of %0d calibrations accepted", accepted, lanes_seen.size()));
+  note($sformatf("%s input, %0d of %0d calibrations accepted", input_kind, accepted,
+                 lanes_seen.size()));
   if (lanes_seen.size() != lanes)
     fail($sformatf("%0d calibrations in a round of %0d", lanes_seen.size(), lanes));
   if (model_commits() != accepted)
     fail($sformatf(
          "%0d commits reached the output, the model accepted %0d", model_commits(), accepted));
+  for (int lane = 0; lane < lanes; lane++) check_table(model_map(lane), 1);
 
-  plant_sine(2_048_000, 1_800_000, 10_987);
+  plant_sine_bin(2_047_500, 1_950_000, 6007, 65536);
   wait_cycles(100);
   capture("after", 4096);
 endtask
