@@ -54,3 +54,21 @@ spurs-acceptance: FORCE
 
 .PHONY: spurs-acceptance
 
+# Spur margin at the default record: the same round on the model alone, histograms drawn from the
+# plant's code probabilities under random broadband input, on many random plants
+SPUR_MARGIN_PLANTS ?= 20
+SPUR_MARGIN_RECORD_LOG2 ?= 30
+SPUR_MARGIN_JOBS ?= 2
+SPUR_MARGIN_DIR = $(DV_BUILD)/margin-$(SPUR_MARGIN_RECORD_LOG2)
+
+$(DV_BUILD)/ost_margin: dv/model/ost_margin.cpp dv/model/ost_model.cpp dv/model/ost_plant.cpp \
+  dv/model/ost_model.h dv/model/ost_plant.h
+	mkdir -p $(@D)
+	$(CXX) -std=c++17 -O2 -Wall -Wextra -o $@ $(filter %.cpp,$^)
+
+spurs-margin: $(DV_BUILD)/ost_margin
+	mkdir -p $(SPUR_MARGIN_DIR)
+	$(PYTHON) dv/scripts/spurs_margin.py $< $(SPUR_MARGIN_DIR) --plants $(SPUR_MARGIN_PLANTS) \
+	  --record-log2 $(SPUR_MARGIN_RECORD_LOG2) --jobs $(SPUR_MARGIN_JOBS) | tee $(SPUR_MARGIN_DIR)/margin.txt
+
+.PHONY: spurs-margin
