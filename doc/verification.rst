@@ -17,7 +17,8 @@ Part                Contents
 =================== ==========================================================================
 Plant               16 sub-ADCs with their own transition levels (bows and steps up to 3 LSB,
                     offset, gain), Gaussian noise, overrange and missing codes. Uniform,
-                    multi-tone, sine, constant and raw random inputs, all on seeded generators.
+                    multi-tone, comb, sine, constant and raw random inputs, all on seeded
+                    generators. A sine can be set to a whole number of cycles in a capture.
 Model               Map, spare state, commands and commit selection, word index, order,
                     overrange handling, the lookup of every slot, the LFSR and both histograms of
                     a record from ``RECORD_INDEX``, the statistics pass and its checks, matching,
@@ -78,7 +79,9 @@ commits_200            At least 200 commits a seed (host loads, reverts, cancels
 apb_errors             PSLVERR cases, byte strobes, reset values, the interrupt pin
 overrange_cal          Overrange handling mode 1 in a clipping record
 spare_access           Host access to the spare while the build owns it
-spurs                  A round with sine captures before and after, for the spur measurement
+spurs                  A round over the 16 sub-ADCs (2^16-word records) with sine captures
+                       before and after it, every live table read back at the end. Full length in
+                       ``make spurs-acceptance``.
 plan_spur              One round on exact histograms with INL scaled by sin(2 pi i/16): the spur
                        falls 41 dB with the raw reference and 14 dB with a corrected one
 plan_drift             100 rounds of sampled 2^24-word records: the common curve keeps the noise of
@@ -116,8 +119,45 @@ Mutants
 in control logic. ``make mutants`` plants each in a copy of the RTL and runs the tests named in its
 row. A build error or a wall-clock time-out is not a kill. The testbench's cycle watchdog is.
 
+Spur acceptance
+===============
+
+Two runs measure the spur figure of relative mode. Neither is in ``make test``.
+
+``make spurs-acceptance`` runs the ``spurs`` test on ``ost_top`` with 2^20-word records. Each of the
+16 sub-ADCs has its own bow, second-order term and three steps, clipped to 3 LSB, and the noise is
+0.5 LSB rms. A sine of 1,950 LSB amplitude about mid-scale, with exactly 6,007 cycles in 65,536
+samples, is captured through the correction path before the round and after it. The histograms are
+the RTL's own, every output word of the run is checked against the model, and every live table is
+read back at the end. ``dv/scripts/spurs.py`` takes an unwindowed NumPy FFT of each capture, so each
+spur at k fs/16 +/- fin falls in one bin. The run fails unless both the largest of these spurs and
+their summed power fall by at least 20 dB relative to the carrier.
+
+The round runs on a deterministic input rather than on random broadband input, because random
+input cannot reach the figure at a record that the simulator can run. The reference histogram takes
+one of the 16 samples of each word, chosen by the LFSR, so any input that moves within a word fills
+it as a random input would. Its cumulative counts then carry a binomial error of about sqrt(N)/2
+counts at mid-scale, which is 2 LSB at 2^20 words and larger than the INL being corrected. The
+simulator runs about 140,000 cycles a second, so 2 hours reach 2^25-word records, and on random
+input the median plant of ``make spurs-margin`` still falls short of 20 dB at 2^26 words. The model
+also keeps every word of the run (72 bytes each), which limits the simulated record to 2^20 words.
+The input is therefore the sum of two combs of eight odd harmonics with Schroeder phases. The
+first has a peak of 1,998 LSB about mid-scale and about 16 periods a record (its top harmonic is
+near 1.5e-5 fs at 2^20 words), so it moves little within a word and covers the codes evenly. The
+second has a peak of 2 LSB and harmonics from 0.03 fs to 0.45 fs. No tone lies on a multiple of
+fs/16. ``SPUR_INPUT=uniform`` runs the same round on random broadband input (uniform over codes 50
+to 4045), and ``SPUR_SEED`` chooses the plant.
+
+``make spurs-margin`` runs the round of the requirements at the default record of 2^30 words on the
+model alone, on 20 random plants of the same kind, under random broadband input. The driver
+(``dv/model/ost_margin.cpp``) draws each histogram from the plant's code probabilities instead of
+sample by sample. The words whose reference is the target itself put one sample into both
+histograms, so that share is drawn once and added to both. The captures and the measurement are
+those of the acceptance run, and the run fails if the worst plant falls short of 20 dB on either
+figure.
+
 Not yet run
 ===========
 
-Formal proofs, line and branch coverage, and the full-length acceptance runs of the requirements
-are not part of the flow yet. They are listed with the known issues in the README.
+Formal proofs, line and branch coverage, and the other full-length acceptance runs of the
+requirements are not part of the flow yet. They are listed with the known issues in the README.
