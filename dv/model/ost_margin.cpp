@@ -26,6 +26,7 @@ struct Options {
   double noise = 0.5;
   int tone_bin = 6007;
   double tone_amplitude = 1950.0;
+  bool round_reference = false;
 };
 
 constexpr int kCaptureWords = 4096;
@@ -34,7 +35,7 @@ constexpr int kGapWords = 2048 + 12000;
 void usage() {
   std::fprintf(stderr,
                "usage: ost_margin [--plant N] [--record-log2 L] [--input uniform|uniform-probabilities|"
-               "comb|comb-fast] [--prefix P] [--lfsr-seed S]\n");
+               "comb|comb-fast] [--prefix P] [--lfsr-seed S] [--reference record|round]\n");
   std::exit(2);
 }
 
@@ -54,12 +55,15 @@ Options parse(int argc, char** argv) {
       options.prefix = value;
     else if (name == "--lfsr-seed")
       options.lfsr_seed = std::atoi(value.c_str());
+    else if (name == "--reference")
+      options.round_reference = value == "round";
     else
       usage();
   }
   if (options.input != "uniform" && options.input != "uniform-probabilities" &&
       options.input != "comb" && options.input != "comb-fast")
     usage();
+  if (options.round_reference && options.input != "uniform-probabilities") usage();
   return options;
 }
 
@@ -203,6 +207,16 @@ void drawn_record(const std::vector<std::vector<double>>& probability, int targe
   }
 }
 
+// A design alternative: one reference histogram for the whole round, drawn from the mixture that
+// the LFSR gives, so that its sampling error is common to every sub-ADC.
+void round_reference(const std::vector<std::vector<double>>& probability, const Options& options,
+                     std::mt19937_64& generator, Histogram& reference_histogram) {
+  const uint64_t words = uint64_t{1} << options.record_log2;
+  const auto counts = reference_counts(words, static_cast<uint16_t>(options.lfsr_seed));
+  for (int lane = 0; lane < ost::kLanes; ++lane)
+    add_multinomial(reference_histogram, counts[lane], probability[lane], generator);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -228,10 +242,16 @@ int main(int argc, char** argv) {
   set_input(plant, options);
   std::vector<Table> built = tables;
   int refused = 0;
+  Histogram shared_reference{};
+  if (options.round_reference) round_reference(probability, options, generator, shared_reference);
   for (int target = 0; target < ost::kLanes; ++target) {
     Histogram target_histogram{};
     Histogram reference_histogram{};
-    if (options.input == "uniform-probabilities")
+    if (options.round_reference) {
+      add_multinomial(target_histogram, uint64_t{1} << options.record_log2, probability[target],
+                      generator);
+      reference_histogram = shared_reference;
+    } else if (options.input == "uniform-probabilities")
       drawn_record(probability, target, options, generator, target_histogram, reference_histogram);
     else
       sampled_record(plant, target, options, target_histogram, reference_histogram);

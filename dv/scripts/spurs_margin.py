@@ -31,21 +31,23 @@ def main():
     parser.add_argument("--input", default="uniform-probabilities")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--required", type=float, default=20.0)
-    parser.add_argument("extra", nargs="*", help="further driver options, after --")
+    parser.add_argument("--reference", choices=("record", "round"), default="record",
+                        help="round: one reference histogram for the whole round (a design alternative)")
     args = parser.parse_args()
+    extra = ["--reference", "round"] if args.reference == "round" else []
 
     args.directory.mkdir(parents=True, exist_ok=True)
     plants = range(1, args.plants + 1)
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         jobs = [pool.submit(run_plant, args.driver, args.directory, plant, args.record_log2,
-                            args.input, args.extra) for plant in plants]
+                            args.input, extra) for plant in plants]
         try:
             results = [job.result() for job in jobs]
         except (RuntimeError, OSError, ValueError) as error:
             print(f"FAIL {error}")
             return 1
 
-    print(f"record 2^{args.record_log2}, input {args.input} {' '.join(args.extra)}".rstrip())
+    print(f"record 2^{args.record_log2}, input {args.input}, reference per {args.reference}")
     print("plant  before dBc  after dBc  largest falls  summed falls")
     for plant, (before, after, largest, summed) in zip(plants, results):
         print(f"{plant:5d}  {before[1]:10.1f}  {after[1]:9.1f}  {largest:13.1f}  {summed:12.1f}")
