@@ -149,7 +149,7 @@ fs/16. ``SPUR_INPUT=uniform`` runs the same round on random broadband input (uni
 to 4045), and ``SPUR_SEED`` chooses the plant.
 
 ``make spurs-margin`` runs the round of the requirements at the default record of 2^30 words on the
-model alone, on 20 random plants of the same kind, under random broadband input. The driver
+model alone, on 100 random plants of the same kind, under random broadband input. The driver
 (``dv/model/ost_margin.cpp``) draws each histogram from the plant's code probabilities instead of
 sample by sample. The words whose reference is the target itself put one sample into both
 histograms, so that share is drawn once and added to both. The captures and the measurement are

@@ -73,7 +73,7 @@ uncertainty held back for the layout.
 | One-round spur fall on sampled 2^30-word histograms, three random plants with bows and steps up to 3 LSB, 0.5 LSB noise | 21.6 to 25.5 dB | `make test` (plan_record) |
 | One-round spur fall on the RTL, 16 sub-ADCs with bows and steps up to 3 LSB, 0.5 LSB noise, 2^20-word records of a deterministic comb input (see Known issues), coherent 65,536-sample captures | largest spur 32.6 dB, summed spur power 35.5 dB (seed 1); worst of seeds 1 to 5 30.3 and 31.7 dB | `make spurs-acceptance` (`SPUR_SEED=1` to `5`) |
 | The same RTL round under random broadband input | largest spur -1.1 dB, summed spur power 1.4 dB (fails, as the model predicts at this record) | `make spurs-acceptance SPUR_INPUT=uniform` |
-| One-round spur fall at the default 2^30-word record under random broadband input, bit-exact model on histograms drawn from the plant's code probabilities, 20 random plants | largest spur worst 23.1 dB, median 27.9 dB; summed spur power worst 26.5 dB, median 28.9 dB (over 100 plants the worst are 21.4 and 22.2 dB) | `make spurs-margin` (`SPUR_MARGIN_PLANTS=100`) |
+| One-round spur fall at the default 2^30-word record under random broadband input, bit-exact model on histograms drawn from the plant's code probabilities, 100 random plants | largest spur worst 21.4 dB, median 27.7 dB; summed spur power worst 22.2 dB, median 28.1 dB. Over 1,000 plants one falls to 19.96 dB (largest spur) and the 1st percentile is 22.1 dB | `make spurs-margin` (`SPUR_MARGIN_PLANTS=1000`) |
 | The same at shorter and longer records, worst and median of the largest spur over 20 plants | 2^26: 14.7 and 17.8 dB, 2^28: 18.3 and 23.4 dB, 2^31: 25.0 and 30.3 dB, 2^32: 26.6 and 31.1 dB | `make spurs-margin SPUR_MARGIN_RECORD_LOG2=L` |
 | Mutants (deliberate one-line test bugs) | 29 of 30 caught, 1 waived with its reason | `make mutants` |
 
@@ -95,7 +95,7 @@ make mutants MUTANT_UNITS="units whose tests pass"
 | `make synth` | Full-size synthesis for ASAP7 at the slow corner and 575 MHz; reports in `build/synth/` |
 | `make reset-check` | After `make synth`: netlist register bits still unknown after four clocks of reset |
 | `make spurs-acceptance` | One relative round on the RTL at 2^20-word records with sine captures before and after it, then the spur measurement (about 4 minutes and 2.6 GB); `SPUR_INPUT=uniform`, `SPUR_SEED` and `SPUR_RECORD_LOG2` change the run |
-| `make spurs-margin` | The same round on the model alone at the default 2^30-word record, over 20 random plants under random broadband input (under a minute) |
+| `make spurs-margin` | The same round on the model alone at the default 2^30-word record, over 100 random plants under random broadband input (about a minute) |
 | `make mutants` | Runs the deliberate faults of `dv/mutants/mutants.tsv`, each in a copy of the tree, against the test named in its row |
 
 Tests listed in `dv/tests/known_failures.txt` still run and are reported, but do not fail the run.
@@ -107,7 +107,8 @@ Tool versions, and which tool runs each step, are given in `tools/README.rst`.
 |---|---|
 | Absolute mode is not built | The sine code-density solve, the cal_req/cal_ack handshake with its guard window and timeouts, and the curve pass are missing. `CTRL.MODE` = 1 is refused and `cal_req` stays low. |
 | The common curve is never written | Only the curve pass of absolute mode writes it, so relative mode always uses the identity curve and synthesis removes the two curve memories. |
-| The RTL spur run uses a deterministic comb input at 2^20-word records | Random broadband input needs records near the default 2^30 words, because the reference takes one of the 16 samples of each word by the LFSR and its histogram then carries about 2 LSB of sampling noise at 2^20 words. The simulator reaches 2^25-word records in 2 hours, and the model's word history limits the run to 2^20 words. The figure under random broadband input comes from the model at 2^30 words (`make spurs-margin`), whose worst plant keeps 1.4 dB of margin over 100 plants. |
+| The RTL spur run uses a deterministic comb input at 2^20-word records | Random broadband input needs records near the default 2^30 words, because the reference takes one of the 16 samples of each word by the LFSR and its histogram then carries about 2 LSB of sampling noise at 2^20 words. The simulator reaches 2^25-word records in 2 hours, and the model's word history limits the run to 2^20 words. The figure under random broadband input comes from the model at 2^30 words (`make spurs-margin`). |
+| The spur fall under random broadband input at the default record has a thin margin | Over 1,000 random plants at 2^30 words the model gives a worst fall of 19.96 dB for the largest spur (one plant short of 20 dB) and a 1st percentile of 22.1 dB. 2^32-word records give 22.4 and 25.1 dB (`make spurs-margin SPUR_MARGIN_PLANTS=1000 SPUR_MARGIN_RECORD_LOG2=32`). |
 | The 200-commit acceptance run has no cal_ack delays | commits_200 makes over 200 commits a seed, but cal_ack delays need absolute mode. |
 | Formal proofs, line and branch coverage, layout and equivalence | Not yet part of the flow. Timing is the synthesis estimate only. |
 | One mutant waived | Row 18 changes a reset value that is never observed (argued by reading, not proved). |
