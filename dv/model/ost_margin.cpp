@@ -2,7 +2,6 @@
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
-#include <cstring>
 #include <random>
 #include <string>
 #include <vector>
@@ -55,7 +54,7 @@ Options parse(int argc, char** argv) {
       options.prefix = value;
     else if (name == "--lfsr-seed")
       options.lfsr_seed = std::atoi(value.c_str());
-    else if (name == "--reference")
+    else if (name == "--reference" && (value == "record" || value == "round"))
       options.round_reference = value == "round";
     else
       usage();
@@ -64,6 +63,7 @@ Options parse(int argc, char** argv) {
       options.input != "comb" && options.input != "comb-fast")
     usage();
   if (options.round_reference && options.input != "uniform-probabilities") usage();
+  if (options.record_log2 < 10 || options.record_log2 > 32) usage();
   return options;
 }
 

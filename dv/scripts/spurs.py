@@ -76,8 +76,8 @@ def main():
         print(f"{name}: tone in bin {tone}, largest spur {peak:.1f} dBc, spurs together "
               f"{total:.1f} dBc, median bin {floor:.1f} dBc")
     passed = largest >= args.required and summed >= args.required
-    print(f"{'PASS' if passed else 'FAIL'} largest spur falls {largest:.1f} dB, summed spur power "
-          f"{summed:.1f} dB, required {args.required:.1f} dB")
+    print(f"{'PASS' if passed else 'FAIL'} largest spur falls {largest:.2f} dB, summed spur power "
+          f"{summed:.2f} dB, required {args.required:.1f} dB")
     return 0 if passed else 1
 
 

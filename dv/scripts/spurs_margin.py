@@ -53,8 +53,8 @@ def main():
         print(f"{plant:5d}  {before[1]:10.1f}  {after[1]:9.1f}  {largest:13.1f}  {summed:12.1f}")
     largest = [result[2] for result in results]
     summed = [result[3] for result in results]
-    print(f"largest spur falls: worst {min(largest):.1f} dB, median {statistics.median(largest):.1f} dB")
-    print(f"summed spur power falls: worst {min(summed):.1f} dB, median {statistics.median(summed):.1f} dB")
+    print(f"largest spur falls: worst {min(largest):.2f} dB, median {statistics.median(largest):.1f} dB")
+    print(f"summed spur power falls: worst {min(summed):.2f} dB, median {statistics.median(summed):.1f} dB")
     passed = min(largest) >= args.required and min(summed) >= args.required
     print(f"{'PASS' if passed else 'FAIL'} worst plant, required {args.required:.1f} dB on both")
     return 0 if passed else 1
