@@ -246,9 +246,9 @@ of 2^L eligible words, where L is ``RECORD_LOG2``. The record's first word is th
 after the record opens, and its word index is stored in ``RECORD_INDEX``. In relative mode every
 valid word from the first word on is eligible until the record is full. In absolute mode a word must
 also meet the guard window of the calibration sine handshake. The reset value of L is
-30, the record that one relative round needs for a 20 dB fall of the interleaving spurs on
-broadband input, because shorter records leave histogram sampling noise of the same order as the
-residual mismatch. The record opens a few
+32, the record that one relative round needs for a 20 dB fall of the interleaving spurs on random
+broadband input with margin, because shorter records leave histogram sampling noise of the same
+order as the residual mismatch. A record then takes 7.5 s a sub-ADC. The record opens a few
 cycles after the clear ends, and ``RECORD_INDEX`` tells which word was first.
 
 Each eligible word gives two samples: the target sub-ADC's handled code to the target histogram, and
@@ -440,7 +440,7 @@ Offset  Name               Access Reset      Fields
                                              [4] MODE (0 relative, 1 absolute), [8] COMMIT_POLICY
                                              (0 immediate, 1 boundary)
 0x00C   LANE_MASK          RW     0xFFFF     [15:0] one bit per sub-ADC
-0x010   RECORD_LOG2        RW     30         [5:0] L, 10 to 32, other values refused
+0x010   RECORD_LOG2        RW     32         [5:0] L, 10 to 32, other values refused
 0x014   LFSR_SEED          RW     0xACE1     [15:0] nonzero
 0x018   ORDER_PENDING0     RW     0x76543210 [4s+3:4s] sub-ADC of slot s, slots 0 to 7
 0x01C   ORDER_PENDING1     RW     0xFEDCBA98 Slots 8 to 15

@@ -148,7 +148,7 @@ second has a peak of 2 LSB and harmonics from 0.03 fs to 0.45 fs. No tone lies o
 fs/16. ``SPUR_INPUT=uniform`` runs the same round on random broadband input (uniform over codes 50
 to 4045), and ``SPUR_SEED`` chooses the plant.
 
-``make spurs-margin`` runs the round of the requirements at the default record of 2^30 words on the
+``make spurs-margin`` runs the round of the requirements at the default record of 2^32 words on the
 model alone, on 100 random plants of the same kind, under random broadband input. The driver
 (``dv/model/ost_margin.cpp``) draws each histogram from the plant's code probabilities instead of
 sample by sample. The words whose reference is the target itself put one sample into both

@@ -57,7 +57,7 @@ spurs-acceptance: FORCE
 # Spur margin at the default record: the same round on the model alone, histograms drawn from the
 # plant's code probabilities under random broadband input, on many random plants
 SPUR_MARGIN_PLANTS ?= 100
-SPUR_MARGIN_RECORD_LOG2 ?= 30
+SPUR_MARGIN_RECORD_LOG2 ?= 32
 SPUR_MARGIN_JOBS ?= 2
 SPUR_MARGIN_DIR = $(DV_BUILD)/margin-$(SPUR_MARGIN_RECORD_LOG2)
 

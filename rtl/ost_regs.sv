@@ -100,7 +100,7 @@ module ost_regs #(
   localparam logic [15:0] ADDR_TABLE_SEL = 16'h104;
 
   // reset values
-  localparam logic [5:0] RECORD_LOG2_RESET = 6'd30;
+  localparam logic [5:0] RECORD_LOG2_RESET = 6'd32;
   localparam logic [5:0] RECORD_LOG2_MIN = 6'd10;
   localparam logic [5:0] RECORD_LOG2_MAX = 6'd32;
   localparam logic [31:0] ACK_TIMEOUT_RESET = 32'h0100_0000;

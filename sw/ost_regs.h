@@ -61,7 +61,7 @@
 /* reset values */
 #define OST_ID_VALUE                 0x4F535443u
 #define OST_LANE_MASK_RESET          0xFFFFu
-#define OST_RECORD_LOG2_RESET        30u
+#define OST_RECORD_LOG2_RESET        32u
 #define OST_LFSR_SEED_RESET          0xACE1u
 #define OST_ORDER_PENDING0_RESET     0x76543210u
 #define OST_ORDER_PENDING1_RESET     0xFEDCBA98u

@@ -16,7 +16,7 @@ using Table = std::array<uint16_t, ost::kCodes>;
 
 struct Options {
   int plant = 1;
-  int record_log2 = 30;
+  int record_log2 = 32;
   std::string input = "uniform";
   std::string prefix = "margin";
   int lfsr_seed = 0xACE1;

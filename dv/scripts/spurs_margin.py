@@ -27,7 +27,7 @@ def main():
     parser.add_argument("driver", type=pathlib.Path)
     parser.add_argument("directory", type=pathlib.Path)
     parser.add_argument("--plants", type=int, default=12)
-    parser.add_argument("--record-log2", type=int, default=30)
+    parser.add_argument("--record-log2", type=int, default=32)
     parser.add_argument("--input", default="uniform-probabilities")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--required", type=float, default=20.0)

@@ -20,7 +20,7 @@ task automatic test_identity();
   reg_check(REG_ORDER_ACTIVE1, 32'hFEDC_BA98, '1, "ORDER_ACTIVE1");
   reg_check(REG_ORDER_PENDING0, 32'h7654_3210, '1, "ORDER_PENDING0");
   reg_check(REG_LANE_MASK, 32'hFFFF, '1, "LANE_MASK");
-  reg_check(REG_RECORD_LOG2, 30, '1, "RECORD_LOG2");
+  reg_check(REG_RECORD_LOG2, 32, '1, "RECORD_LOG2");
   reg_check(REG_LIM_TAIL, 32'h40, '1, "LIM_TAIL");
   reg_check(REG_LFSR_SEED, 32'hACE1, '1, "LFSR_SEED");
   reg_check(REG_ACK_TIMEOUT, 32'h0100_0000, '1, "ACK_TIMEOUT");
@@ -714,7 +714,7 @@ task automatic test_apb_errors();
 
   reg_write_strobe(REG_RECORD_LOG2, 9, 4'hF, 1'b1);
   reg_write_strobe(REG_RECORD_LOG2, 33, 4'hF, 1'b1);
-  reg_check(REG_RECORD_LOG2, 30, '1, "RECORD_LOG2 after refused writes");
+  reg_check(REG_RECORD_LOG2, 32, '1, "RECORD_LOG2 after refused writes");
   reg_write(REG_RECORD_LOG2, 32);
   reg_check(REG_RECORD_LOG2, 32, '1, "RECORD_LOG2");
   reg_write(REG_RECORD_LOG2, 10);

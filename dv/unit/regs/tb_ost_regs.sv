@@ -909,7 +909,7 @@ module tb_ost_regs;
     fields = {};
     add_field(16'h008, 32'h0000_0114, 32'h0);
     add_field(16'h00C, 32'h0000_FFFF, 32'hFFFF);
-    add_field(16'h010, 32'h0000_003F, 32'd30);
+    add_field(16'h010, 32'h0000_003F, 32'd32);
     add_field(16'h014, 32'h0000_FFFF, 32'hACE1);
     add_field(16'h018, 32'hFFFF_FFFF, 32'h7654_3210);
     add_field(16'h01C, 32'hFFFF_FFFF, 32'hFEDC_BA98);
