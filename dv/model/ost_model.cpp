@@ -569,8 +569,10 @@ const std::array<uint32_t, kQuarter + 1>& cosine_table() {
 
 uint32_t cosine_entry(int i) { return cosine_table()[i]; }
 
+// a cumulative count above N, which only histograms with disagreeing sums give, takes q = 2^20
 uint32_t phase_quotient(uint64_t below, uint64_t total) {
   if (total == 0) return 0;
+  if (below >= total) return 1u << kFractionBits;
   return static_cast<uint32_t>((below << kFractionBits) / total);
 }
 
@@ -593,8 +595,10 @@ uint32_t endpoint_gain(int64_t d) {
   return static_cast<uint32_t>((int64_t{1} << 40) / d);
 }
 
+// the factor is half the ideal distance of the endpoints, 2047 in production
 int32_t level_fraction(int64_t v, uint32_t gain) {
-  return static_cast<int32_t>(floor_shift(2047 * v * static_cast<int64_t>(gain), 29));
+  constexpr int64_t half_span = kEntries / 2 - 1;
+  return static_cast<int32_t>(floor_shift(half_span * v * static_cast<int64_t>(gain), 29));
 }
 
 int32_t absolute_entry(int32_t lower, int32_t upper) {

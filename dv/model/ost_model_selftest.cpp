@@ -456,6 +456,8 @@ void absolute_arithmetic_cases() {
   CHECK_EQ(ost::phase_quotient(1000, 1000), 1048576);
   CHECK_EQ(ost::phase_quotient(1, 3), 349525);
   CHECK_EQ(ost::phase_quotient(0xFFFFFFFFull, 0x100000000ull), 1048575);
+  CHECK_EQ(ost::phase_quotient(1001, 1000), 1048576);
+  CHECK_EQ(ost::phase_quotient(0x1FFFFFFFFull, 0x100000000ull), 1048576);
 
   CHECK_EQ(ost::unit_level(0), -1048576);
   CHECK_EQ(ost::unit_level(1048576), 1048576);
