@@ -1,6 +1,5 @@
-// Front-end controller stand-in. Edges are planned in absolute cycles when cal_req is seen to
-// change, then played out at the falling edge: the ack value for the coming rising edge, and the
-// plant's source for the word that edge's plant step produces.
+// Edges are planned when cal_req changes and played out at the falling edge, so that cal_ack and
+// the plant's source are settled before the rising edge that samples them.
 module ost_cal_responder (
     input logic clk,
     input longint cycle,

@@ -254,8 +254,7 @@ task automatic test_abs_one_lane();
   wait_cycles(2000);
 endtask
 
-// curve pass, CURVE_VALID and CURVE_CLEAR, then a relative calibration on the written curve. Sub-ADC
-// 0 sits 2 LSB above the others, and its relative table must stay on the absolute one.
+// curve pass, CURVE_VALID and CURVE_CLEAR, and relative calibrations after them, sub-ADC 0 2 LSB up
 task automatic test_abs_curve();
   int result;
   int lfsr_seed;
@@ -327,8 +326,7 @@ task automatic test_abs_curve();
   calibrate_lane(0, 17, random_seed(), result);
 endtask
 
-// A calibration reset in the curve pass of an accepted calibration. With start_relative, a relative
-// calibration is started at once and must show CLEAR until the pass ends.
+// calibration reset in the curve pass, optionally with a relative START right after it
 int relative_seed;
 
 task automatic curve_reset_case(input int lane, input bit start_relative);
@@ -445,9 +443,7 @@ task automatic test_abs_refusals();
 
 endtask
 
-// Calibration reset in the curve pass: the pass ends, shown as CURVE and BUSY, and the curve is
-// valid. Then the same with a relative START taken during the pass, which waits in CLEAR and
-// matches through the curve that the pass wrote.
+// calibration reset in the curve pass, alone and with a START taken during the pass
 task automatic test_abs_curve_reset();
   int lane;
   int result;
@@ -531,7 +527,7 @@ task automatic test_abs_ack_glitch();
     fail($sformatf("the glitch cost %0d words, not 33", model_record_words() - 65536));
 endtask
 
-// Histogram reads while cal_ack is low take no eligible word, so the record stays whole.
+// early drop and return, with histogram reads in the pause
 task automatic test_abs_ack_drop_return();
   int lane;
   int result;
@@ -595,8 +591,7 @@ task automatic test_abs_ack_in_clear();
   expect_ack_timeout(lane, 16, lfsr_seed, 1'b0, "cal_ack up and down within the clear");
 endtask
 
-// A slow fall of cal_ack after the first calibration of a round: the second waits for it in step
-// 1, or times out there.
+// slow fall of cal_ack after the first calibration of a round
 task automatic test_abs_ack_slow_fall();
   int lanes[2];
   int result;
@@ -791,8 +786,7 @@ task automatic test_abs_budget();
   set_limit(REG_LIM_INL, ABS_LIM_INL);
 endtask
 
-// Residual INL and the floating-point model over every lane: dv/scripts/absolute_levels.py reads
-// each lane's histograms, built entries and the plant's true levels.
+// residual INL and the floating-point model, through dv/scripts/absolute_levels.py
 task automatic test_abs_acceptance();
   int lanes;
   int first_lane;
