@@ -167,6 +167,8 @@ abs_refusals          TONE_LOCKED (a tone at fs/16 drifting 1.5 cycles a record)
 abs_curve_reset       The calibration reset in the curve pass (2^17 words): the pass runs to
                       its end as SEQ_STATE CURVE with BUSY, the curve is valid, and a START
                       taken meanwhile waits in CLEAR and matches through the new curve
+abs_round             A round of three absolute calibrations, each with its request, curve
+                      pass and commit, and ROUND_DONE
 abs_ack_glitch        A one-cycle low of ``cal_ack`` costs exactly 33 words
 abs_ack_drop_return   An early drop for 3,000 cycles and a return within ``ACK_TIMEOUT``,
                       with 20 histogram reads in the pause that cost no word, and 7% of the

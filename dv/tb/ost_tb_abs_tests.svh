@@ -693,6 +693,41 @@ task automatic test_abs_sampled();
   if (result != int'(RESULT_OK)) check_table(model_spare(), 1);
 endtask
 
+// a round of three absolute calibrations, each followed by its curve pass and commit
+task automatic test_abs_round();
+  int lanes[3];
+  int results[3];
+  int lfsr_seed;
+  int commits;
+  logic [15:0] mask;
+  logic [31:0] status;
+  handshake_setup(lanes[0]);
+  valid_percent = 96;
+  lanes[0] = setup_draw(LANES - 2);
+  lanes[1] = lanes[0] + 1 + setup_draw(LANES - 2 - lanes[0]);
+  lanes[2] = lanes[1] + 1 + setup_draw(LANES - 1 - lanes[1]);
+  mask = 16'((1 << lanes[0]) | (1 << lanes[1]) | (1 << lanes[2]));
+  reg_write(REG_IRQ_STATUS, '1);
+  lfsr_seed = random_seed();
+  commits = model_commits();
+  start_absolute(mask, 16, lfsr_seed, 0, ABS_TIMEOUT);
+  for (int i = 0; i < 3; i++) begin
+    predict_absolute(lanes[i], 16, lfsr_seed, 1'b1, results[i]);
+    if (i < 2) abs_next_lane(lanes[i+1], results[i], $sformatf("lane %0d of the round", lanes[i]));
+  end
+  wait_idle(status);
+  if (status[11:8] != 4'(results[2]))
+    fail($sformatf("last of the round: RESULT %0d, expected %0d", status[11:8], results[2]));
+  wait_cycles(4 * int'(OUTPUT_LATENCY));
+  for (int i = 0; i < 3; i++) commits += int'(results[i] == int'(RESULT_OK));
+  if (model_commits() != commits)
+    fail($sformatf("%0d commits reached the output, expected %0d", model_commits(), commits));
+  reg_check(REG_IRQ_STATUS, 32'h20, 32'h20, "IRQ_STATUS.ROUND_DONE after the round");
+  check_curve_valid("after the round");
+  check_live_tables();
+  check_histograms("last of the round");
+endtask
+
 // a front end with 24 cycles of latency, compensated and then not, with a constant user signal
 task automatic test_abs_latency();
   int lane;
@@ -840,7 +875,7 @@ function automatic bit absolute_test(input string name);
   case (name)
     "abs_one_lane", "abs_curve", "abs_refusals", "abs_ack_glitch", "abs_ack_drop_return",
         "abs_ack_drop", "abs_ack_toggle", "abs_ack_in_clear", "abs_ack_slow_fall",
-        "abs_sampled", "abs_latency", "abs_budget", "abs_acceptance", "abs_curve_reset":
+        "abs_sampled", "abs_latency", "abs_budget", "abs_acceptance", "abs_curve_reset", "abs_round":
     return 1'b1;
     default: return 1'b0;
   endcase
@@ -853,6 +888,7 @@ task automatic run_absolute_test();
     "abs_curve": test_abs_curve();
     "abs_refusals": test_abs_refusals();
     "abs_curve_reset": test_abs_curve_reset();
+    "abs_round": test_abs_round();
     "abs_ack_glitch": test_abs_ack_glitch();
     "abs_ack_drop_return": test_abs_ack_drop_return();
     "abs_ack_drop": test_abs_ack_drop();
