@@ -216,7 +216,7 @@ sub-ADCs, 2^24 words)
 ==================================== ============= =========== =========================
 
 The figures are the worst sub-ADC of seed 1. Every table of the long run also matched the model
-bit for bit, and the run took 35 minutes with two simulations at a time.
+bit for bit, and the run takes about half an hour with two simulations at a time.
 
 ``abs_budget`` measured 11,071 cycles from the last eligible word to the arming, curve pass
 included, and 6,681 cycles to an INL_LIMIT refusal, with histogram reads back to back (one every
