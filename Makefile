@@ -38,6 +38,7 @@ TOP_TESTS := $(shell [ -f $(TEST_LIST) ] && sed -e 's/\#.*//' $(TEST_LIST) | awk
 ALL_TESTS := $(addprefix unit-,$(UNIT_BENCHES)) $(TOP_TESTS)
 
 -include dv/dv.mk
+include dv/formal/formal.mk
 -include $(wildcard dv/unit/*/unit.mk)
 
 .PHONY: all tools lint $(addprefix lint-,$(LINT_BUILDS)) test one elab synth reset-check mutants mutants-draw clean FORCE

@@ -1,0 +1,30 @@
+# formal proofs at the small size, each an sby task named unit:task
+FORMAL_DIR := dv/formal
+FORMAL_BUILD := $(BUILD)/formal
+FORMAL_TIMEOUT ?= 600
+FORMAL_PROOFS := path:lookup path:commit path:spare path:waits path:cover \
+  hist:count hist:wait hist:cover hist_sum:sum
+FORMAL_RUNS := $(subst :,-,$(FORMAL_PROOFS))
+
+.PHONY: formal
+
+formal:
+	@rm -rf $(FORMAL_BUILD)
+	@mkdir -p $(FORMAL_BUILD)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(foreach run,$(FORMAL_RUNS),$(FORMAL_BUILD)/$(run).result) || true
+	@for run in $(FORMAL_RUNS); do \
+	  cat $(FORMAL_BUILD)/$$run.result 2>/dev/null || echo "MISSING $$run"; \
+	done | tee $(FORMAL_BUILD)/summary.txt
+	@! grep -qv '^PASS' $(FORMAL_BUILD)/summary.txt
+
+# a proof passes only when sby reports PASS; a failure, an undecided proof, an error and a
+# time-out all fail
+$(FORMAL_BUILD)/%.result: FORCE
+	@run=$*; unit=$${run%-*}; task=$${run##*-}; \
+	start=$$(date +%s); \
+	( cd $(FORMAL_DIR) && timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(FORMAL_BUILD))/$* \
+	    ost_$$unit.sby $$task ) > $(FORMAL_BUILD)/$*.log 2>&1 && code=0 || code=$$?; \
+	status=$$(awk '{print $$1; exit}' $(FORMAL_BUILD)/$*/status 2>/dev/null || true); \
+	[ $$code -ne 124 ] || status=TIMEOUT; \
+	[ -n "$$status" ] || status=ERROR; \
+	echo "$$status $$unit:$$task $$(( $$(date +%s) - start ))s" > $@

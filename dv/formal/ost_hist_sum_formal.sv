@@ -1,0 +1,175 @@
+module ost_hist_sum_formal #(
+    parameter int unsigned CODE_W = 6,
+    parameter int unsigned BIN_W = 3
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // taps from ingress
+    input logic tap_valid,
+    input logic tap_in_record,
+    input logic [CODE_W-1:0] tap_target_code,
+    input logic tap_target_overrange,
+    input logic [CODE_W-1:0] tap_reference_code,
+
+    // scheduler
+    input logic clear,
+    input logic record_open,
+    input logic [ost_pkg::LOG2_W-1:0] record_log2,
+    input logic gate,
+    input logic accumulating,
+    input logic solving,
+    input logic cal_reset,
+
+    // solver reads
+    input logic target_valid,
+    input logic [CODE_W-2:0] target_addr,
+    input logic reference_valid,
+    input logic [CODE_W-2:0] reference_addr,
+
+    // histogram window
+    input logic host_request,
+    input logic host_select_reference,
+    input logic [CODE_W-1:0] host_bin
+);
+
+  import ost_pkg::COUNT_W;
+
+  localparam int unsigned ADDR_W = CODE_W - 1;
+  localparam int unsigned WORDS = 2 ** ADDR_W;
+  // wide enough for every bin full, so the sums are taken at this width
+  localparam int unsigned SUM_W = CODE_W + BIN_W + 1;
+
+  ost_tap_if #(.CODE_W(CODE_W)) tap ();
+  ost_hist_ctrl_if hist_ctrl ();
+  ost_hist_read_if #(
+      .ADDR_W(ADDR_W),
+      .BIN_W (BIN_W)
+  ) hist_read ();
+  ost_hist_host_if #(
+      .CODE_W(CODE_W),
+      .BIN_W (BIN_W)
+  ) hist_host ();
+
+  assign tap.valid = tap_valid;
+  assign tap.in_record = tap_in_record;
+  assign tap.target_code = tap_target_code;
+  assign tap.target_overrange = tap_target_overrange;
+  assign tap.reference_code = tap_reference_code;
+
+  assign hist_ctrl.clear = clear;
+  assign hist_ctrl.record_open = record_open;
+  assign hist_ctrl.record_log2 = record_log2;
+  assign hist_ctrl.gate = gate;
+  assign hist_ctrl.accumulating = accumulating;
+  assign hist_ctrl.solving = solving;
+  assign hist_ctrl.cal_reset = cal_reset;
+
+  assign hist_read.target_valid = target_valid;
+  assign hist_read.target_addr = target_addr;
+  assign hist_read.reference_valid = reference_valid;
+  assign hist_read.reference_addr = reference_addr;
+
+  assign hist_host.request = host_request;
+  assign hist_host.select_reference = host_select_reference;
+  assign hist_host.bin = host_bin;
+
+  ost_hist #(
+      .CODE_W(CODE_W),
+      .BIN_W (BIN_W)
+  ) u_hist (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .tap  (tap),
+      .ctrl (hist_ctrl),
+      .read (hist_read),
+      .host (hist_host)
+  );
+
+  // environment
+  logic started = 1'b0;
+  logic past_rst_n = 1'b0;
+  logic host_held_q;
+  logic host_done_q;
+  logic [CODE_W:0] host_command_q;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+    past_rst_n <= rst_n;
+    host_held_q <= host_request && !hist_host.done;
+    host_done_q <= hist_host.done;
+    host_command_q <= {host_select_reference, host_bin};
+  end
+
+  // the register window holds a request and its bin until done and drops it for a cycle after
+  always_comb begin
+    if (!started) begin
+      assume (!rst_n);
+    end
+    if (started && past_rst_n && rst_n) begin
+      if (host_held_q) begin
+        assume (host_request && {host_select_reference, host_bin} == host_command_q);
+      end
+      if (host_done_q) begin
+        assume (!host_request);
+      end
+    end
+  end
+
+  // sum of each histogram with the write in flight applied
+  function automatic logic [SUM_W-1:0] histogram_sum(
+      input logic [WORDS-1:0][1:0][BIN_W-1:0] content, input logic [1:0] bump,
+      input logic [ADDR_W-1:0] addr, input logic [1:0][BIN_W-1:0] word);
+    histogram_sum = '0;
+    for (int index = 0; index < WORDS; index++) begin
+      for (int bin = 0; bin < 2; bin++) begin
+        if (bump[bin] && addr == ADDR_W'(index)) begin
+          histogram_sum += SUM_W'(word[bin]);
+        end else begin
+          histogram_sum += SUM_W'(content[index][bin]);
+        end
+      end
+    end
+  endfunction
+
+  logic [SUM_W-1:0] target_sum;
+  logic [SUM_W-1:0] reference_sum;
+
+  assign target_sum = histogram_sum(
+      u_hist.u_target.u_ram.content,
+      u_hist.u_target.w_bump,
+      u_hist.u_target.w_addr,
+      u_hist.u_target.w_word
+  );
+  assign reference_sum = histogram_sum(
+      u_hist.u_reference.u_ram.content,
+      u_hist.u_reference.w_bump,
+      u_hist.u_reference.w_addr,
+      u_hist.u_reference.w_word
+  );
+
+  always_ff @(posedge clk) begin
+    if (started && rst_n) begin
+      // every histogram sums to its accepted count, outside the clear
+      if (!u_hist.clear_busy) begin
+        assert (COUNT_W'(target_sum) == hist_ctrl.accepted);
+        assert (COUNT_W'(reference_sum) == hist_ctrl.accepted);
+      end else begin
+        assert (hist_ctrl.accepted == '0);
+      end
+
+      // record ops in flight, for the induction
+      if (u_hist.accept) begin
+        assert (u_hist.word_h3);
+      end
+      if (u_hist.word_h3) begin
+        assert (u_hist.u_target.h3_valid && u_hist.u_target.h3_increment);
+        assert (u_hist.u_reference.h3_valid && u_hist.u_reference.h3_increment);
+      end else begin
+        assert (!u_hist.u_target.h3_increment || !u_hist.u_target.h3_valid);
+        assert (!u_hist.u_reference.h3_increment || !u_hist.u_reference.h3_valid);
+      end
+    end
+  end
+
+endmodule
