@@ -18,7 +18,9 @@ module ost_tables_checker #(
     input logic armed,
     input logic arm_start,
     input logic select,
+    input logic [ost_pkg::INDEX_W-1:0] select_index,
     input logic commit_done,
+    input logic [ost_pkg::INDEX_W-1:0] commit_index,
     input logic fence,
     input logic cal_reset,
     input ost_pkg::table_op_e op,
@@ -54,9 +56,10 @@ module ost_tables_checker #(
 
   localparam int unsigned TABLES = LANES + 1;
   localparam int unsigned TABLE_W = $clog2(TABLES);
-  localparam int unsigned HOST_READ_WAIT = 8;
-  localparam int unsigned BUILD_READ_WAIT = 4;
-  localparam int unsigned WRITE_WAIT = WRITE_FENCE + 2;
+  // bounds proven by the formal harness
+  localparam int unsigned HOST_READ_WAIT = 5;
+  localparam int unsigned BUILD_READ_WAIT = 3;
+  localparam int unsigned WRITE_WAIT = 5;
 
   logic map_ok;
   logic [LANES*TABLE_W+TABLE_W+GEN_W-1:0] map_view;
@@ -67,6 +70,7 @@ module ost_tables_checker #(
   logic host_owner;
   logic build_owner;
   logic source_ok;
+  logic selected;
 
   // every table is the spare or read by exactly one lane, and the inverse map agrees
   always_comb begin
@@ -112,6 +116,15 @@ module ost_tables_checker #(
     endcase
   end
 
+  // set by a selection until the next arming
+  always_ff @(posedge clk) begin
+    if (!rst_n || arm_start) begin
+      selected <= 1'b0;
+    end else if (select) begin
+      selected <= 1'b1;
+    end
+  end
+
   // map
   a_map_permutation :
   assert property (@(posedge clk) disable iff (!rst_n) map_ok);
@@ -126,6 +139,14 @@ module ost_tables_checker #(
   // commit
   a_select_while_armed :
   assert property (@(posedge clk) disable iff (!rst_n) select |-> armed);
+  a_select_once :
+  assert property (@(posedge clk) disable iff (!rst_n) select |-> !selected);
+  a_select_completes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      select |-> commit_done && !(op == TABLE_OP_CANCEL && op_accept));
+  a_commit_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && commit_done |=> commit_index == $past(select_index) && !armed);
   a_armed_state :
   assert property (@(posedge clk) disable iff (!rst_n) armed == (spare_state == SPARE_ARMED));
   a_arm_start_once :
@@ -168,6 +189,9 @@ module ost_tables_checker #(
   a_write_spare_only :
   assert property (@(posedge clk) disable iff (!rst_n)
       !init_busy |-> (bank_write & ~((TABLES)'(1) << spare_table)) == '0);
+  a_write_unread_table :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !init_busy |-> (bank_write & (table_live | lane_enable)) == '0);
   a_write_after_fence :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && write_go |-> !fence && !init_busy);
   a_one_owner :
@@ -230,7 +254,9 @@ bind ost_tables ost_tables_checker #(
     .armed                (select.armed),
     .arm_start            (select.arm_start),
     .select               (select.select),
+    .select_index         (select.select_index),
     .commit_done          (ctrl.commit_done),
+    .commit_index         (ctrl.commit_index),
     .fence                (fence),
     .cal_reset            (ctrl.cal_reset),
     .op                   (ctrl.op),
