@@ -1,11 +1,14 @@
 module ost_correct_checker #(
-    parameter int unsigned LANES = ost_pkg::LANES
+    parameter int unsigned LANES  = ost_pkg::LANES,
+    parameter int unsigned CODE_W = ost_pkg::CODE_W
 ) (
     input logic clk,
     input logic rst_n,
 
     input logic word_valid,
     input logic word_marker,
+    input logic [LANES-1:0][CODE_W-1:0] word_code,
+    input logic [LANES-1:0][$clog2(LANES)-1:0] word_slot_lane,
 
     input logic [LANES-1:0][$clog2(LANES+1)-1:0] table_of_lane,
     input logic [LANES:0][$clog2(LANES)-1:0] lane_of_table,
@@ -14,6 +17,8 @@ module ost_correct_checker #(
     input logic [ost_pkg::GEN_W-1:0] generation,
 
     input logic [LANES:0] lane_enable,
+    input logic [LANES:0][CODE_W-2:0] lane_addr,
+    input logic [LANES:0][2*ost_pkg::ENTRY_W-1:0] lane_data,
 
     input logic out_valid,
     input logic [LANES-1:0][ost_pkg::ENTRY_W-1:0] out_sample,
@@ -23,9 +28,20 @@ module ost_correct_checker #(
 );
 
   localparam int unsigned TABLES = LANES + 1;
+  localparam int unsigned TABLE_W = $clog2(TABLES);
+  localparam int unsigned ENTRY_W = ost_pkg::ENTRY_W;
   localparam int unsigned LATENCY = 4;
+  // the table read lands two cycles after the word leaves ingress
+  localparam int unsigned READ_DELAY = 2;
 
   logic map_consistent;
+  logic [LANES*TABLE_W+TABLE_W+ost_pkg::GEN_W-1:0] map_view;
+  logic [READ_DELAY:1][LANES-1:0][TABLE_W-1:0] slot_table;
+  logic [READ_DELAY:1][LANES-1:0] slot_half;
+  logic [LANES-1:0][ENTRY_W-1:0] read_entry;
+  logic [LATENCY:READ_DELAY+1][LANES-1:0][ENTRY_W-1:0] expected_sample;
+  logic [TABLES-1:0][CODE_W-2:0] table_address;
+  logic [TABLES-1:0][CODE_W-2:0] table_address_q;
 
   // every sub-ADC on its own live table, the inverse map agreeing and the spare left over
   always_comb begin
@@ -43,6 +59,38 @@ module ost_correct_checker #(
     end
     if (32'(spare_table) >= TABLES || used != table_live) begin
       map_consistent = 1'b0;
+    end
+  end
+
+  assign map_view = {table_of_lane, spare_table, generation};
+
+  // the entry of table map(lane, t) at the code of each slot, as read from the lane copy
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < LANES; slot++) begin
+      slot_table[1][slot] <= table_of_lane[word_slot_lane[slot]];
+      slot_half[1][slot]  <= word_code[word_slot_lane[slot]][0];
+    end
+    slot_table[READ_DELAY:2] <= slot_table[READ_DELAY-1:1];
+    slot_half[READ_DELAY:2]  <= slot_half[READ_DELAY-1:1];
+    expected_sample <= {expected_sample[LATENCY-1:READ_DELAY+1], read_entry};
+  end
+
+  // address of each table by the inverse map, one cycle before the read
+  always_comb begin
+    for (int index = 0; index < TABLES; index++) begin
+      table_address[index] = word_code[lane_of_table[index]][CODE_W-1:1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    table_address_q <= table_address;
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < LANES; slot++) begin
+      read_entry[slot] = slot_half[READ_DELAY][slot] ?
+          lane_data[slot_table[READ_DELAY][slot]][2*ENTRY_W-1:ENTRY_W] :
+          lane_data[slot_table[READ_DELAY][slot]][ENTRY_W-1:0];
     end
   end
 
@@ -79,6 +127,27 @@ module ost_correct_checker #(
       out_overrange
   ));
 
+  // lookup: each sample is the entry of its sub-ADC's table of the word's cycle at its code
+  for (genvar slot = 0; slot < LANES; slot++) begin : g_slot
+    a_sample :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_valid |-> out_sample[slot] == expected_sample[LATENCY][slot]);
+  end
+
+  for (genvar index = 0; index < TABLES; index++) begin : g_table
+    a_table_address :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_enable[index] |-> lane_addr[index] == table_address_q[index]);
+  end
+
+  // the map changes exactly at the marked word
+  a_map_at_marker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && $changed(map_view) |-> word_valid && word_marker);
+  a_marker_changes_map :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && word_marker |-> generation == $past(generation) + 1'b1);
+
   // map and lane reads
   assert property (@(posedge clk) disable iff (!rst_n) map_consistent);
   assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -100,18 +169,23 @@ module ost_correct_checker #(
 endmodule
 
 bind ost_correct ost_correct_checker #(
-    .LANES(LANES)
+    .LANES (LANES),
+    .CODE_W(CODE_W)
 ) u_correct_checker (
     .clk           (clk),
     .rst_n         (rst_n),
     .word_valid    (word.valid),
     .word_marker   (word.marker),
+    .word_code     (word.code),
+    .word_slot_lane(word.slot_lane),
     .table_of_lane (map.table_of_lane),
     .lane_of_table (map.lane_of_table),
     .table_live    (map.table_live),
     .spare_table   (map.spare_table),
     .generation    (map.generation),
     .lane_enable   (lane_read.enable),
+    .lane_addr     (lane_read.addr),
+    .lane_data     (lane_read.data),
     .out_valid     (out_valid),
     .out_sample    (out_sample),
     .out_marker    (out_marker),
