@@ -6,7 +6,9 @@ module ost_hist_checker #(
     input logic rst_n,
     input logic kill,
 
+    input logic clear,
     input logic clear_busy,
+    input logic accept,
     input logic accumulating,
     input logic solving,
     input logic [ost_pkg::COUNT_W-1:0] accepted,
@@ -14,6 +16,9 @@ module ost_hist_checker #(
 
     input logic host_request,
     input logic host_done,
+    input logic host_select_reference,
+    input logic [CODE_W-1:0] host_bin,
+    input logic [BIN_W-1:0] host_rdata,
 
     input logic target_ready,
     input logic reference_ready,
@@ -27,11 +32,21 @@ module ost_hist_checker #(
     input logic reference_result_valid,
     input logic [CODE_W-2:0] reference_result_addr,
     input logic [1:0][BIN_W-1:0] reference_result_word,
-    input logic [1:0] reference_result_bump
+    input logic [1:0] reference_result_bump,
+
+    // accepted bin at h3 and the memory write port of each histogram
+    input logic [1:0][CODE_W-1:0] accept_bin,
+    input logic [1:0] ram_write,
+    input logic [1:0][CODE_W-2:0] ram_waddr,
+    input logic [1:0][2*BIN_W-1:0] ram_wdata,
+    input logic [1:0][2*BIN_W-1:0] ram_wmask
 );
 
   localparam int unsigned ADDR_W = CODE_W - 1;
-  localparam int unsigned HOST_WAIT_LIMIT = 24;
+  localparam int unsigned BINS = 2 ** CODE_W;
+  localparam int unsigned SUM_W = 64;
+  // bound proven by the formal harness, from the first waiting cycle outside a clear
+  localparam int unsigned HOST_WAIT_LIMIT = 19;
   localparam int unsigned PIPE_DEPTH = 4;
   localparam int unsigned FORWARD_DEPTH = 3;
 
@@ -40,9 +55,16 @@ module ost_hist_checker #(
   logic [WAIT_W-1:0] host_wait;
   logic [PIPE_DEPTH-1:0] solving_history;
 
+  // per histogram: accepted words of each bin, the memory image written so far and its sum
+  logic [BIN_W:0] accepted_bins[2][BINS];
+  logic [BIN_W-1:0] image[2][BINS];
+  logic [1:0][SUM_W-1:0] image_sum;
+  logic [1:0][1:0][BIN_W:0] written_expected;
+  logic [BIN_W:0] host_expected;
+
   // cycles a host request has waited outside a clear
   always_ff @(posedge clk) begin
-    if (!rst_n || clear_busy || !host_request || host_done) begin
+    if (!rst_n || kill || !host_request || host_done) begin
       host_wait <= '0;
     end else if (host_wait <= WAIT_W'(HOST_WAIT_LIMIT)) begin
       host_wait <= host_wait + 1'b1;
@@ -56,6 +78,79 @@ module ost_hist_checker #(
       solving_history <= {solving_history[PIPE_DEPTH-2:0], solving && !accumulating};
     end
   end
+
+  always_ff @(posedge clk) begin
+    for (int memory = 0; memory < 2; memory++) begin
+      if (!rst_n || clear) begin
+        for (int bin = 0; bin < BINS; bin++) begin
+          accepted_bins[memory][bin] <= '0;
+        end
+      end else if (accept) begin
+        accepted_bins[memory][accept_bin[memory]] <=
+            accepted_bins[memory][accept_bin[memory]] + 1'b1;
+      end
+
+      // the clear writes zeros only, so the image sum restarts from zero
+      if (ram_write[memory]) begin
+        for (int half = 0; half < 2; half++) begin
+          if (ram_wmask[memory][half*BIN_W]) begin
+            image[memory][{ram_waddr[memory], half[0]}] <= ram_wdata[memory][half*BIN_W+:BIN_W];
+          end
+        end
+      end
+      if (clear_busy) begin
+        image_sum[memory] <= '0;
+      end else if (ram_write[memory]) begin
+        image_sum[memory] <= image_sum[memory] + sum_change(
+            memory[0], ram_waddr[memory], ram_wdata[memory], ram_wmask[memory]
+        );
+      end
+    end
+  end
+
+  function automatic logic [SUM_W-1:0] sum_change(input logic memory, input logic [CODE_W-2:0] addr,
+                                                  input logic [2*BIN_W-1:0] data,
+                                                  input logic [2*BIN_W-1:0] mask);
+    sum_change = '0;
+    for (int half = 0; half < 2; half++) begin
+      if (mask[half*BIN_W]) begin
+        sum_change += SUM_W'(data[half*BIN_W+:BIN_W]) - SUM_W'(image[memory][{addr, half[0]}]);
+      end
+    end
+  endfunction
+
+  always_comb begin
+    written_expected[0][0] = accepted_bins[0][{target_result_addr, 1'b0}];
+    written_expected[0][1] = accepted_bins[0][{target_result_addr, 1'b1}];
+    written_expected[1][0] = accepted_bins[1][{reference_result_addr, 1'b0}];
+    written_expected[1][1] = accepted_bins[1][{reference_result_addr, 1'b1}];
+    host_expected = accepted_bins[host_select_reference][host_bin];
+  end
+
+  // every histogram's sum equals the accepted count, with the one write in flight
+  a_sum_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !kill |-> image_sum[0] + SUM_W'(|target_result_bump) == SUM_W'(accepted));
+  a_sum_reference :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !kill |-> image_sum[1] + SUM_W'(|reference_result_bump) == SUM_W'(accepted));
+
+  // no increment is lost or doubled: a bin written holds exactly its accepted words
+  for (genvar bin = 0; bin < 2; bin++) begin : g_written
+    a_written_target :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !kill && target_result_bump[bin] |->
+      {1'b0, target_result_word[bin]} == written_expected[0][bin]);
+    a_written_reference :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !kill && reference_result_bump[bin] |->
+      {1'b0, reference_result_word[bin]} == written_expected[1][bin]);
+  end
+
+  // a host read returns its bin with every increment accepted before its slot
+  a_host_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    host_done && !clear_busy |-> {1'b0, host_rdata} == host_expected);
 
   // both histograms or neither
   a_lockstep :
@@ -156,13 +251,18 @@ bind ost_hist ost_hist_checker #(
     .clk                   (clk),
     .rst_n                 (rst_n),
     .kill                  (kill),
+    .clear                 (ctrl.clear),
     .clear_busy            (clear_busy),
+    .accept                (accept),
     .accumulating          (ctrl.accumulating),
     .solving               (ctrl.solving),
     .accepted              (accepted_count),
     .eligible              (eligible_count),
     .host_request          (host.request),
     .host_done             (host_done),
+    .host_select_reference (host_select_reference),
+    .host_bin              (host_bin),
+    .host_rdata            (host.rdata),
     .target_ready          (read.target_ready),
     .reference_ready       (read.reference_ready),
     .target_data_valid     (read.target_data_valid),
@@ -174,5 +274,12 @@ bind ost_hist ost_hist_checker #(
     .reference_result_valid(reference_result_valid),
     .reference_result_addr (reference_result_addr),
     .reference_result_word (reference_result_word),
-    .reference_result_bump (reference_result_bump)
+    .reference_result_bump (reference_result_bump),
+    .accept_bin            ({
+      {u_reference.h3_addr, u_reference.h3_half}, {u_target.h3_addr, u_target.h3_half}
+    }),
+    .ram_write             ({u_reference.ram_write, u_target.ram_write}),
+    .ram_waddr             ({u_reference.ram_waddr, u_target.ram_waddr}),
+    .ram_wdata             ({u_reference.ram_wdata, u_target.ram_wdata}),
+    .ram_wmask             ({u_reference.ram_wmask, u_target.ram_wmask})
 );
