@@ -116,8 +116,145 @@ Mutants
 in control logic. ``make mutants`` plants each in a copy of the RTL and runs the tests named in its
 row. A build error or a wall-clock time-out is not a kill. The testbench's cycle watchdog is.
 
+Formal
+======
+
+``make formal`` proves the correction path and the histograms at the small size: 4 lanes and so 5
+tables, 6-bit codes (32 words a table) and, for the histograms, 3-bit bins. The proofs run in
+SymbiYosys on the SystemVerilog frontend of Yosys. Each is an sby task in ``dv/formal/``, and the
+target fails unless every task reports PASS, so a failed, undecided or timed-out proof (600 s each)
+fails it. Results go to ``build/formal/summary.txt``. The whole target takes about 2 minutes on 2
+cores.
+
+Harnesses
+---------
+
+``ost_path_formal`` instantiates ost_ingress, ost_correct and ost_tables as in ``ost_top``.
+``ost_hist_formal`` and ``ost_hist_sum_formal`` instantiate ost_hist. Every other port is a free
+input: ADC words, boundary pulses, timeouts, overrange handling, order commands, any table
+operation in any cycle, calibration resets, ``rst_n`` in any cycle after the first, host window
+requests, build reads and writes, histogram taps, clears, record controls and solver reads.
+The environment is held to these assumptions only:
+
+* ``rst_n`` is low in the first cycle.
+* ``order_apply`` comes with a permutation.
+* A window request is held, with its command, until done and dropped in the cycle after.
+* A build read is held, with its table and address, until ready, and a build write until ready.
+
+The memories are abstracted. ``dv/formal/ram/`` holds stand-ins for ``ost_ram_sp`` and
+``ost_ram_1r1w`` that keep one word, at an address that the solver chooses freely in the first
+cycle and that is the same in every memory of a harness. A read of that word returns what was
+written to it, with the old data on a read of the word being written, as in the macro models. Any
+other read returns a free value. A property about the watched word therefore holds for every word.
+The sum proof keeps every word instead (``dv/formal/ram_image/``), so that it can add them up.
+
+Properties
+----------
+
+Each property below is an immediate assertion in a harness and is also written as a concurrent
+assertion in the bound checker of its unit, which runs in every simulation.
+
+========== ====================================================================== ================
+Task       Property                                                               Checker
+========== ====================================================================== ================
+lookup     Every output sample equals the entry of table map(lane, t) at the      correct
+           sample's code, with the map and the table content of the cycle t in
+           which the word left ingress. Output valid, marker and generation
+           follow the word by 4 cycles.
+commit     The map (both directions, live tables, spare, generations) and         correct, tables,
+           ``commit_index`` change only at the edge that loads the marked word,   ingress
+           the marked word always changes them, and ``commit_index`` is that
+           word's index. A selection is made only while armed, at most once per
+           arming, always completes (``commit_done``, no cancel accepted, the
+           spare in PREVIOUS after it), and a commit is armed only when none is.
+spare      The map is a permutation with exactly one spare, which is not live.    correct, tables
+           No lane read goes to a table that was the spare in the cycle the read
+           was issued. Outside the init sweep a table write goes to the spare
+           only, never to a live table nor to a table being read by a lane (the
+           write fence).
+waits      Host read answered within 5 cycles of its first waiting cycle outside  tables
+           the init sweep, host write within 5 cycles in a stretch without a
+           scheduler operation, build read accepted within 3 cycles.
+count      For the watched bin of each histogram, the bin with the write in       hist
+           flight applied equals the number of accepted words of that bin since
+           the clear, every accepted word has a taken word behind it, and the
+           accepted count counts each accept once. A host read returns the bin
+           with every increment accepted before its slot. With every accept
+           going to exactly one bin, the sum of each histogram equals its
+           accepted count.
+wait       A histogram window read is answered within 19 cycles of its first      hist
+           waiting cycle outside a clear.
+sum        Outside a clear, the sum of all bins of each histogram, with the       hist
+           write in flight applied, equals the accepted count. At 4-bit codes,
+           because 6-bit codes were not decided within 400 s.
+========== ====================================================================== ================
+
+The checkers add the full-size counterpart of ``count``. ``ost_hist_checker`` keeps an image of
+each histogram memory from its write port and the accepted words of every bin, and asserts that the
+image sum plus the write in flight equals the accepted count, that every bin written holds exactly
+its accepted words, and that a window read returns them.
+
+The count proof needs no record length. It holds for every ``record_log2``, so for the longest
+record of 2^32 words too, and with 3-bit bins it includes saturation: a word whose bin is full in
+either histogram is accepted into neither, and a full bin stays at 7.
+
+The register window adds one cycle between the unit's answer and ``pready``, so the proven bounds
+give 6 cycles for a table read and 20 for a histogram read from the access phase, inside the 8 and
+24 of *Ostrich-CAL interface reference*, section *Host access*.
+
+Engines and depths
+------------------
+
+=========== ================= =====================================================================
+Task        Engine            Depth
+=========== ================= =====================================================================
+lookup      smtbmc, yices     k-induction of length 8, unbounded
+count       smtbmc, yices     k-induction of length 12, unbounded
+sum         smtbmc, bitwuzla  k-induction of length 4, unbounded
+commit      abc pdr           Unbounded
+spare       abc pdr           Unbounded
+waits       abc pdr           Unbounded
+wait        abc pdr           Unbounded
+cover       smtbmc, yices     Bounded, 48 steps (path) and 72 steps (histograms)
+=========== ================= =====================================================================
+
+The lookup task assumes the spare properties, which the spare task proves on the same harness
+without that assumption. The count task carries helper assertions that the induction needs: the
+pipeline tags of host and record ops agree with the stages of both pipelines, the clear has zeroed
+the watched word once it has passed it, and every op on the watched word in h2, h3 and the two write
+stages holds the word as the ops before it left it (``ost_hist_pipe_formal``, bound to
+``ost_hist_pipe``). The sum task carries the same helpers for every word
+(``ost_hist_pipe_image_formal``). The cover tasks show that the assumptions leave the interesting
+cases reachable: a marked word with a watched entry after a commit, a write into the retired table
+as the fence ends, a bin filled to saturation and then refusing a word, a window read of a counted
+bin, and each wait at its bound.
+
+Each proof was seen to fail on a fault planted in a copy of the RTL: the entry half taken from the
+wrong code bit, the table address taken from the wrong code bits, the marker taken from the
+candidate instead of the selection, no fence after a commit, the retired table left live, no write
+forwarding from the second write stage, no forwarding of the op ahead in h3, the saturation check on
+the wrong bin, an accept that ignores the reference histogram, and host-copy writes that never yield
+to a waiting read. The k-induction tasks report such a fault as undecided rather than with a trace,
+because their base case is shorter than reset and init sweep, and that fails the target too. A fence
+of one cycle instead of 4 still passes, because the last word that reads the retired table is issued
+in the selection cycle, so the fence of 4 has 3 cycles of margin.
+
+What the proofs leave out
+-------------------------
+
+* Production sizes (16 lanes, 12-bit codes, 32-bit bins) and the macros themselves. The direct
+  sum of every bin is proven at 4-bit codes only, and at 6-bit codes through the bin proof.
+* The content of the tables against the model: the lookup proof ties each sample to the lane copy
+  of its table, and simulation ties the lane copy to the model's table and to the host copy.
+* ost_seq, ost_regs, ost_solve and ost_build. Scheduler operations and window requests are free
+  inputs, and the register stage around the window is added by hand above.
+* Overrange handling, slot order, the reference LFSR, the taps and the output overrange bits.
+* Solver reads of the histograms, and window reads that meet a clear (the 2,072-cycle bound).
+* Table window writes while the scheduler issues an operation in every cycle, which can hold them
+  back without a bound.
+
 Not yet run
 ===========
 
-Formal proofs, line and branch coverage, and the full-length acceptance runs of the requirements
-are not part of the flow yet. They are listed with the known issues in the README.
+Line and branch coverage and the full-length acceptance runs of the requirements are not part of
+the flow yet. They are listed with the known issues in the README.
