@@ -1,5 +1,6 @@
 module ost_regs #(
-    parameter int unsigned LANES = ost_pkg::LANES
+    parameter int unsigned LANES  = ost_pkg::LANES,
+    parameter int unsigned CODE_W = ost_pkg::CODE_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,6 +20,10 @@ module ost_regs #(
     output logic irq,
     output ost_pkg::cfg_t cfg,
     output ost_pkg::command_t command,
+    output logic [LANES-1:0] lane_mask,
+    output logic [CODE_W:0] limit_min_span,
+    output logic [$clog2(LANES)-1:0] command_lane,
+    output logic command_lane_valid,
     ost_ingress_ctrl_if.regs ingress_ctrl,
     ost_table_host_if.regs table_host,
     ost_hist_host_if.regs hist_host,
@@ -42,7 +47,6 @@ module ost_regs #(
   localparam int unsigned TABLES = LANES + 1;
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned TABLE_W = $clog2(TABLES);
-  localparam int unsigned HIST_CODE_W = hist_host.CODE_W;
   localparam int unsigned HIST_BIN_W = hist_host.BIN_W;
   localparam int unsigned TABLE_ADDR_W = table_host.ADDR_W;
   localparam int unsigned SLOT_W = 4;
@@ -69,6 +73,7 @@ module ost_regs #(
   localparam logic [15:0] ADDR_LIM_INL = 16'h050;
   localparam logic [15:0] ADDR_LIM_CLAMP = 16'h054;
   localparam logic [15:0] ADDR_LIM_TAIL = 16'h058;
+  localparam logic [15:0] ADDR_LIM_END = 16'h05C;
   localparam logic [15:0] ADDR_CMD = 16'h060;
   localparam logic [15:0] ADDR_CMD_STATUS = 16'h064;
   localparam logic [15:0] ADDR_STATUS = 16'h070;
@@ -100,12 +105,14 @@ module ost_regs #(
   localparam logic [5:0] RECORD_LOG2_MAX = 6'd32;
   localparam logic [31:0] ACK_TIMEOUT_RESET = 32'h0100_0000;
   localparam logic [LIMIT_W-1:0] LIM_CLIP_RESET = 16'h0010;
-  localparam logic [CODE_W:0] LIM_MIN_SPAN_RESET = (CODE_W + 1)'(256);
+  // a sixteenth of the code range, 256 in production
+  localparam logic [CODE_W:0] LIM_MIN_SPAN_RESET = (CODE_W + 1)'(2 ** (CODE_W - 4));
   localparam logic [LIMIT_W-1:0] LIM_DIST_RESET = 16'h0800;
   localparam logic [BIN_W-1:0] LIM_MIN_BIN_RESET = BIN_W'(1);
   localparam logic [ENTRY_W-1:0] LIM_INL_RESET = 16'h0080;
   localparam logic [ENTRY_W-1:0] LIM_CLAMP_RESET = 16'h0004;
   localparam logic [LIMIT_W-1:0] LIM_TAIL_RESET = 16'h0040;
+  localparam logic [LIMIT_W-1:0] LIM_END_RESET = 16'h0140;
 
   typedef enum logic [1:0] {
     KIND_NONE,
@@ -133,6 +140,7 @@ module ost_regs #(
     TARGET_LIM_INL,
     TARGET_LIM_CLAMP,
     TARGET_LIM_TAIL,
+    TARGET_LIM_END,
     TARGET_CMD,
     TARGET_IRQ_STATUS,
     TARGET_IRQ_ENABLE,
@@ -172,7 +180,7 @@ module ost_regs #(
   logic continuous_q;
   cal_mode_e mode_q;
   commit_policy_e policy_q;
-  logic [15:0] lane_mask_q;
+  logic [LANES-1:0] lane_mask_q;
   logic [5:0] record_log2_q;
   logic [LFSR_W-1:0] lfsr_seed_q;
   logic [LANES-1:0][SLOT_W-1:0] order_pending_q;
@@ -186,6 +194,7 @@ module ost_regs #(
   logic [ENTRY_W-1:0] limit_inl_q;
   logic [ENTRY_W-1:0] limit_clamp_q;
   logic [LIMIT_W-1:0] limit_tail_q;
+  logic [LIMIT_W-1:0] limit_end_q;
   command_status_e command_status_q;
   logic command_refused_q;
   logic [EVENT_W-1:0] irq_status_q;
@@ -224,7 +233,7 @@ module ost_regs #(
 
   // write values after the strobes
   logic [31:0] ctrl_value;
-  logic [15:0] lane_mask_value;
+  logic [LANES-1:0] lane_mask_value;
   logic [5:0] record_log2_value;
   logic [LFSR_W-1:0] lfsr_seed_value;
   logic [31:0] order_value;
@@ -238,12 +247,15 @@ module ost_regs #(
   logic [ENTRY_W-1:0] limit_inl_value;
   logic [ENTRY_W-1:0] limit_clamp_value;
   logic [LIMIT_W-1:0] limit_tail_value;
+  logic [LIMIT_W-1:0] limit_end_value;
   logic [EVENT_W-1:0] irq_enable_value;
   logic hist_select_value;
   logic [4:0] table_select_value;
   logic [31:0] order_old;
   logic [7:0] command_bits;
-  logic [3:0] command_lane;
+  logic [3:0] command_lane_field;
+  logic [LANE_W-1:0] command_lane_q;
+  logic command_lane_valid_q;
 
   // command result
   logic status_update;
@@ -261,9 +273,11 @@ module ost_regs #(
   // read data is taken in the setup phase, so every register access completes in its access phase
   assign capture = psel && !primed_q;
 
+  // A setup phase in the last cycle of rst_n primes the access phase that follows it, and an
+  // access phase in rst_n is abandoned.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      primed_q <= 1'b0;
+      primed_q <= psel && !penable;
     end else begin
       primed_q <= psel && !(penable && pready);
     end
@@ -298,6 +312,7 @@ module ost_regs #(
         ADDR_LIM_INL: target_d = TARGET_LIM_INL;
         ADDR_LIM_CLAMP: target_d = TARGET_LIM_CLAMP;
         ADDR_LIM_TAIL: target_d = TARGET_LIM_TAIL;
+        ADDR_LIM_END: target_d = TARGET_LIM_END;
         ADDR_CMD: target_d = TARGET_CMD;
         ADDR_IRQ_STATUS: target_d = TARGET_IRQ_STATUS;
         ADDR_IRQ_ENABLE: target_d = TARGET_IRQ_ENABLE;
@@ -318,14 +333,14 @@ module ost_regs #(
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      kind_q   <= KIND_NONE;
-      target_q <= TARGET_NONE;
-      error_q  <= 1'b0;
-    end else if (capture) begin
+    if (capture) begin
       kind_q   <= kind_d;
       target_q <= target_d;
       error_q  <= error_d;
+    end else if (!rst_n) begin
+      kind_q   <= KIND_NONE;
+      target_q <= TARGET_NONE;
+      error_q  <= 1'b0;
     end
   end
 
@@ -343,7 +358,7 @@ module ost_regs #(
   // windows
   assign hist_host.request = window_go && kind_q == KIND_HIST;
   assign hist_host.select_reference = hist_select_q;
-  assign hist_host.bin = paddr[2+:HIST_CODE_W];
+  assign hist_host.bin = paddr[2+:CODE_W];
 
   assign table_host.request = window_go && kind_q == KIND_TABLE;
   assign table_host.write = pwrite;
@@ -369,7 +384,7 @@ module ost_regs #(
       pwdata,
       pstrb
   );
-  assign lane_mask_value = 16'(merge(32'(lane_mask_q), pwdata, pstrb));
+  assign lane_mask_value = LANES'(merge(32'(lane_mask_q), pwdata, pstrb));
   assign record_log2_value = 6'(merge(32'(record_log2_q), pwdata, pstrb));
   assign lfsr_seed_value = LFSR_W'(merge(32'(lfsr_seed_q), pwdata, pstrb));
   assign order_value = merge(order_old, pwdata, pstrb);
@@ -383,11 +398,12 @@ module ost_regs #(
   assign limit_inl_value = ENTRY_W'(merge(32'(limit_inl_q), pwdata, pstrb));
   assign limit_clamp_value = ENTRY_W'(merge(32'(limit_clamp_q), pwdata, pstrb));
   assign limit_tail_value = LIMIT_W'(merge(32'(limit_tail_q), pwdata, pstrb));
+  assign limit_end_value = LIMIT_W'(merge(32'(limit_end_q), pwdata, pstrb));
   assign irq_enable_value = EVENT_W'(merge(32'(irq_enable_q), pwdata, pstrb));
   assign hist_select_value = 1'(merge(32'(hist_select_q), pwdata, pstrb));
   assign table_select_value = 5'(merge(32'(table_select_q), pwdata, pstrb));
   assign command_bits = pstrb[0] ? pwdata[CMD_BITS-1:0] : '0;
-  assign command_lane = pstrb[1] ? pwdata[11:8] : '0;
+  assign command_lane_field = pstrb[1] ? pwdata[11:8] : '0;
 
   always_comb begin
     order_old = '0;
@@ -403,8 +419,7 @@ module ost_regs #(
     refused = 1'b0;
     case (target_q)
       TARGET_CTRL: begin
-        refused = ctrl_value[CTRL_MODE] ||
-            (ctrl_value[CTRL_START] && (seq_busy || ctrl_value[CTRL_CAL_RESET]));
+        refused = ctrl_value[CTRL_START] && (seq_busy || ctrl_value[CTRL_CAL_RESET]);
       end
       TARGET_RECORD_LOG2: begin
         refused = record_log2_value < RECORD_LOG2_MIN || record_log2_value > RECORD_LOG2_MAX;
@@ -421,7 +436,7 @@ module ost_regs #(
       continuous_q <= 1'b0;
       mode_q <= MODE_RELATIVE;
       policy_q <= POLICY_IMMEDIATE;
-      lane_mask_q <= 16'hFFFF;
+      lane_mask_q <= '1;
       record_log2_q <= RECORD_LOG2_RESET;
       lfsr_seed_q <= LFSR_SEED_RESET;
       for (int slot = 0; slot < LANES; slot++) begin
@@ -437,6 +452,7 @@ module ost_regs #(
       limit_inl_q <= LIM_INL_RESET;
       limit_clamp_q <= LIM_CLAMP_RESET;
       limit_tail_q <= LIM_TAIL_RESET;
+      limit_end_q <= LIM_END_RESET;
       irq_enable_q <= '0;
       hist_select_q <= 1'b0;
       table_select_q <= '0;
@@ -467,6 +483,7 @@ module ost_regs #(
         TARGET_LIM_INL: limit_inl_q <= limit_inl_value;
         TARGET_LIM_CLAMP: limit_clamp_q <= limit_clamp_value;
         TARGET_LIM_TAIL: limit_tail_q <= limit_tail_value;
+        TARGET_LIM_END: limit_end_q <= limit_end_value;
         TARGET_IRQ_ENABLE: irq_enable_q <= irq_enable_value;
         TARGET_HIST_SEL: hist_select_q <= hist_select_value;
         TARGET_TABLE_SEL: table_select_q <= TABLE_W'(table_select_value);
@@ -506,6 +523,8 @@ module ost_regs #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       command_q <= '0;
+      command_lane_q <= '0;
+      command_lane_valid_q <= 1'b0;
       local_status_q <= 1'b0;
       local_code_q <= COMMAND_OK;
     end else begin
@@ -534,12 +553,15 @@ module ost_regs #(
           command_q.discard <= command_bits[CMD_DISCARD];
           command_q.curve_clear <= command_bits[CMD_CURVE_CLEAR];
         end
-        command_q.lane <= command_lane;
+        command_lane_q <= LANE_W'(command_lane_field);
+        command_lane_valid_q <= 32'(command_lane_field) < LANES;
       end
     end
   end
 
   assign command = command_q;
+  assign command_lane = command_lane_q;
+  assign command_lane_valid = command_lane_valid_q;
   assign ingress_ctrl.order_apply = command_q.order_apply;
 
   always_comb begin
@@ -588,24 +610,26 @@ module ost_regs #(
   assign irq = irq_q && rst_n;
 
   // configuration out
+  assign lane_mask = lane_mask_q;
+  assign limit_min_span = limit_min_span_q;
+
   always_comb begin
     cfg = '0;
     cfg.mode = mode_q;
     cfg.continuous = continuous_q;
     cfg.commit_policy = policy_q;
-    cfg.lane_mask = lane_mask_q;
     cfg.record_log2 = record_log2_q;
     cfg.lfsr_seed = lfsr_seed_q;
     cfg.overrange_mode = overrange_mode_q;
     cfg.boundary_timeout = boundary_timeout_q;
     cfg.ack_timeout = ack_timeout_q;
     cfg.limit_clip = limit_clip_q;
-    cfg.limit_min_span = limit_min_span_q;
     cfg.limit_dist = limit_dist_q;
     cfg.limit_min_bin = limit_min_bin_q;
     cfg.limit_inl = limit_inl_q;
     cfg.limit_clamp = limit_clamp_q;
     cfg.limit_tail = limit_tail_q;
+    cfg.limit_end = limit_end_q;
   end
 
   // read words
@@ -620,11 +644,11 @@ module ost_regs #(
     status_word[28] = table_status.armed;
     status_word[29] = curve_valid;
     status_word[30] = table_status.init_busy || hist_status.init_busy;
-    status_word[31] = seq_busy;
+    status_word[31] = seq_busy || seq_state == ost_pkg::SEQ_CURVE;
 
     params_word = '0;
     params_word[7:0] = 8'(LANES);
-    params_word[15:8] = 8'(HIST_CODE_W);
+    params_word[15:8] = 8'(CODE_W);
     params_word[23:16] = 8'(TABLES);
     params_word[29:24] = 6'(HIST_BIN_W);
   end
@@ -670,6 +694,7 @@ module ost_regs #(
       ADDR_LIM_INL: read_value = 32'(limit_inl_q);
       ADDR_LIM_CLAMP: read_value = 32'(limit_clamp_q);
       ADDR_LIM_TAIL: read_value = 32'(limit_tail_q);
+      ADDR_LIM_END: read_value = 32'(limit_end_q);
       ADDR_CMD: read_value = '0;
       ADDR_CMD_STATUS: begin
         read_value[3:0] = status_update ? status_code : command_status_q;
@@ -715,21 +740,24 @@ module ost_regs #(
     endcase
   end
 
+  // read data, taken in a setup phase in rst_n too
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (capture && !pwrite && kind_d == KIND_REGISTER) begin
+      prdata_q <= read_value;
+    end else if (!rst_n) begin
       prdata_q <= '0;
+    end else if (hist_host.request && hist_host.done) begin
+      prdata_q <= 32'(hist_host.rdata);
+    end else if (table_host.request && table_host.done) begin
+      prdata_q <= table_host.rdata;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture && !pwrite && {paddr[15:2], 2'b00} == ADDR_WORD_INDEX_LO) begin
+      word_index_high_q <= ingress_ctrl.word_index[INDEX_W-1:32];
+    end else if (!rst_n) begin
       word_index_high_q <= '0;
-    end else begin
-      if (capture && !pwrite && kind_d == KIND_REGISTER) begin
-        prdata_q <= read_value;
-        if ({paddr[15:2], 2'b00} == ADDR_WORD_INDEX_LO) begin
-          word_index_high_q <= ingress_ctrl.word_index[INDEX_W-1:32];
-        end
-      end else if (hist_host.request && hist_host.done) begin
-        prdata_q <= 32'(hist_host.rdata);
-      end else if (table_host.request && table_host.done) begin
-        prdata_q <= table_host.rdata;
-      end
     end
   end
 
