@@ -1,6 +1,7 @@
 [tasks]
 lookup
 commit
+select
 spare
 waits
 cover
@@ -8,11 +9,13 @@ cover
 [options]
 mode prove
 lookup: depth 8
+select: depth 4
 cover: mode cover
 cover: depth 48
 
 [engines]
 lookup: smtbmc yices
+select: smtbmc yices
 cover: smtbmc yices
 commit: abc pdr
 spare: abc pdr
@@ -21,6 +24,7 @@ waits: abc pdr
 [script]
 lookup: read_slang -D PROOF_LOOKUP -D ASSUME_SPARE --top ost_path_formal -f ost_path.f
 commit: read_slang -D PROOF_COMMIT --top ost_path_formal -f ost_path.f
+select: read_slang -D PROOF_SELECT --top ost_path_formal -f ost_path.f
 spare: read_slang -D PROOF_SPARE --top ost_path_formal -f ost_path.f
 waits: read_slang -D PROOF_WAITS --top ost_path_formal -f ost_path.f
 cover: read_slang -D PROOF_COVER --top ost_path_formal -f ost_path.f

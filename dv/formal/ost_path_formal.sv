@@ -315,6 +315,45 @@ module ost_path_formal #(
     end
   end
 
+  // selection rule at the port: the candidate of cycle p is selected in p+1 when the policy is
+  // immediate, when acq_boundary is high with it or was high without a word since the arming cycle
+  // a, or when the timeout T is nonzero and p - a >= T
+  localparam int unsigned AGE_W = 34;
+
+  logic presented_q;
+  logic boundary_q;
+  logic pulse_since_arm;
+  logic pulse_since_arm_q;
+  logic [AGE_W-1:0] arm_age;
+  logic [31:0] arm_timeout;
+  logic by_pulse;
+  logic by_timeout;
+  logic expect_select;
+
+  always_ff @(posedge clk) begin
+    presented_q <= rst_n && adc_valid && !table_ctrl.init_busy;
+    boundary_q <= acq_boundary;
+    pulse_since_arm_q <= pulse_since_arm && !commit_select.arm_start;
+    if (!rst_n) begin
+      pulse_since_arm <= 1'b0;
+    end else if (commit_select.arm_start) begin
+      pulse_since_arm <= acq_boundary && !adc_valid;
+    end else if (acq_boundary && !adc_valid) begin
+      pulse_since_arm <= 1'b1;
+    end
+    if (commit_select.arm_start) begin
+      arm_age <= AGE_W'(1);
+      arm_timeout <= timeout;
+    end else if (!(&arm_age)) begin
+      arm_age <= arm_age + 1'b1;
+    end
+  end
+
+  assign by_pulse = boundary_q || pulse_since_arm_q;
+  assign by_timeout = arm_timeout != '0 && arm_age >= AGE_W'(arm_timeout) + AGE_W'(1);
+  assign expect_select = presented_q && commit_select.armed &&
+      (commit_select.policy == POLICY_IMMEDIATE || by_pulse || by_timeout);
+
   // map well formed
   logic map_ok;
 
@@ -410,6 +449,24 @@ module ost_path_formal #(
         assert (!commit_select.armed);
       end
 `endif
+`ifdef PROOF_SELECT
+      // the commit word is the one that the selection rule names
+      if (rst_n && past_rst_n) begin
+        assert (commit_select.select == expect_select);
+        assert (commit_select.select_timeout == (expect_select &&
+            commit_select.policy == POLICY_BOUNDARY && !by_pulse));
+      end
+      // the timeout and boundary memory of ingress against the rule, for the induction
+      if (rst_n && commit_select.armed) begin
+        assert (!table_ctrl.init_busy && arm_age != '0);
+        assert (u_ingress.timeout_enabled == (arm_timeout != '0));
+        assert (u_ingress.boundary_held == pulse_since_arm_q);
+        if (arm_timeout != '0) begin
+          assert (AGE_W'(u_ingress.timeout_left) == (arm_age <= AGE_W'(arm_timeout) ?
+              AGE_W'(arm_timeout) + AGE_W'(1) - arm_age : '0));
+        end
+      end
+`endif
 `ifdef SPARE_CHECK
       // one spare, never read by a lane, and no table write where a lane may read
       `SPARE_CHECK (map_ok);
@@ -429,6 +486,8 @@ module ost_path_formal #(
       cover (out_valid && out_marker && ref_care[LATENCY] != '0 && out_generation == GEN_W'(1));
       cover (u_tables.write_go && map.generation == GEN_W'(1) && !u_tables.fence &&
           $past(u_tables.fence));
+      cover (commit_select.select_timeout && arm_timeout > 32'd2);
+      cover (commit_select.select && pulse_since_arm_q && !boundary_q);
       cover (host_read_wait == WAIT_W'(HOST_READ_BOUND));
       cover (build_read_wait == WAIT_W'(BUILD_READ_BOUND));
 `endif
