@@ -5,6 +5,8 @@ module ost_ingress_checker #(
     input logic rst_n,
 
     input logic adc_valid,
+    input logic acq_boundary,
+    input logic [31:0] timeout,
     input logic init_busy,
     input logic s1_valid,
     input logic s1_boundary,
@@ -35,9 +37,22 @@ module ost_ingress_checker #(
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned INDEX_W = ost_pkg::INDEX_W;
 
+  localparam int unsigned AGE_W = 34;
+
   logic selected;
   logic [INDEX_W-1:0] taken_count;
   logic [INDEX_W-1:0] word_count;
+
+  // selection rule at the port, as proven by the formal harness
+  logic presented_q;
+  logic boundary_q;
+  logic pulse_since_arm;
+  logic pulse_since_arm_q;
+  logic [AGE_W-1:0] arm_age;
+  logic [31:0] arm_timeout;
+  logic by_pulse;
+  logic by_timeout;
+  logic expect_select;
 
   function automatic logic is_permutation(input logic [LANES-1:0][LANE_W-1:0] order);
     logic [LANES-1:0] seen;
@@ -68,6 +83,39 @@ module ost_ingress_checker #(
       end
     end
   end
+
+  // The candidate of port cycle p is selected in p+1 when the policy is immediate, when
+  // acq_boundary is high with it or was high without a word since the arming cycle a, or when the
+  // timeout T is nonzero and p - a >= T.
+  always_ff @(posedge clk) begin
+    presented_q <= rst_n && adc_valid && !init_busy;
+    boundary_q <= acq_boundary;
+    pulse_since_arm_q <= pulse_since_arm && !arm_start;
+    if (!rst_n) begin
+      pulse_since_arm <= 1'b0;
+    end else if (arm_start) begin
+      pulse_since_arm <= acq_boundary && !adc_valid;
+    end else if (acq_boundary && !adc_valid) begin
+      pulse_since_arm <= 1'b1;
+    end
+    if (!rst_n || arm_start) begin
+      arm_age <= AGE_W'(1);
+      arm_timeout <= timeout;
+    end else if (!(&arm_age)) begin
+      arm_age <= arm_age + 1'b1;
+    end
+  end
+
+  assign by_pulse = boundary_q || pulse_since_arm_q;
+  assign by_timeout = arm_timeout != '0 && arm_age >= AGE_W'(arm_timeout) + AGE_W'(1);
+  assign expect_select = presented_q && armed &&
+      (policy == ost_pkg::POLICY_IMMEDIATE || by_pulse || by_timeout);
+
+  a_selection_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> select == expect_select && select_timeout == (expect_select &&
+      policy == ost_pkg::POLICY_BOUNDARY && !by_pulse));
 
   // latency and valid
   assert property (@(posedge clk) disable iff (!rst_n) word_valid == ($past(
@@ -126,6 +174,8 @@ bind ost_ingress ost_ingress_checker #(
     .clk           (clk),
     .rst_n         (rst_n),
     .adc_valid     (adc_valid),
+    .acq_boundary  (acq_boundary),
+    .timeout       (timeout),
     .init_busy     (init_busy),
     .s1_valid      (s1_valid),
     .s1_boundary   (s1_boundary),
