@@ -167,6 +167,12 @@ commit     The map (both directions, live tables, spare, generations) and       
            word's index. A selection is made only while armed, at most once per
            arming, always completes (``commit_done``, no cancel accepted, the
            spare in PREVIOUS after it), and a commit is armed only when none is.
+select     The commit word is the one that the selection rule of *Ostrich-CAL      ingress
+           interface reference*, section *Commit*, names: the first candidate
+           under the immediate policy, or under the boundary policy the first
+           candidate with ``acq_boundary``, after a pulse without a word since
+           the arming cycle, or presented T or more cycles after the arming
+           cycle. ``select_timeout`` is set when the timeout alone selects.
 spare      The map is a permutation with exactly one spare, which is not live.    correct, tables
            No lane read goes to a table that was the spare in the cycle the read
            was issued. Outside the init sweep a table write goes to the spare
@@ -211,6 +217,7 @@ Task        Engine            Depth
 lookup      smtbmc, yices     k-induction of length 8, unbounded
 count       smtbmc, yices     k-induction of length 12, unbounded
 sum         smtbmc, bitwuzla  k-induction of length 4, unbounded
+select      smtbmc, yices     k-induction of length 4, unbounded
 commit      abc pdr           Unbounded
 spare       abc pdr           Unbounded
 waits       abc pdr           Unbounded
@@ -224,14 +231,16 @@ pipeline tags of host and record ops agree with the stages of both pipelines, th
 the watched word once it has passed it, and every op on the watched word in h2, h3 and the two write
 stages holds the word as the ops before it left it (``ost_hist_pipe_formal``, bound to
 ``ost_hist_pipe``). The sum task carries the same helpers for every word
-(``ost_hist_pipe_image_formal``). The cover tasks show that the assumptions leave the interesting
+(``ost_hist_pipe_image_formal``), and the select task relates the timeout count and the boundary
+memory of ost_ingress to the rule. The cover tasks show that the assumptions leave the interesting
 cases reachable: a marked word with a watched entry after a commit, a write into the retired table
 as the fence ends, a bin filled to saturation and then refusing a word, a window read of a counted
-bin, and each wait at its bound.
+bin, selections by the timeout and by a remembered pulse, and each wait at its bound.
 
 Each proof was seen to fail on a fault planted in a copy of the RTL: the entry half taken from the
 wrong code bit, the table address taken from the wrong code bits, the marker taken from the
-candidate instead of the selection, no fence after a commit, the retired table left live, no write
+candidate instead of the selection, a remembered pulse ignored, a timeout one cycle short, no fence
+after a commit, the retired table left live, no write
 forwarding from the second write stage, no forwarding of the op ahead in h3, the saturation check on
 the wrong bin, an accept that ignores the reference histogram, and host-copy writes that never yield
 to a waiting read. The k-induction tasks report such a fault as undecided rather than with a trace,
