@@ -2,7 +2,7 @@
 FORMAL_DIR := dv/formal
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 600
-FORMAL_PROOFS := path:lookup path:commit path:select path:spare path:waits path:cover \
+FORMAL_PROOFS := path:lookup path:commit path:select path:spare path:reads path:waits path:cover \
   hist:count hist:wait hist:cover hist_sum:sum
 FORMAL_RUNS := $(subst :,-,$(FORMAL_PROOFS))
 

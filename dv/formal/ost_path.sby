@@ -3,6 +3,7 @@ lookup
 commit
 select
 spare
+reads
 waits
 cover
 
@@ -10,6 +11,7 @@ cover
 mode prove
 lookup: depth 8
 select: depth 4
+reads: depth 6
 cover: mode cover
 cover: depth 48
 
@@ -19,6 +21,7 @@ select: smtbmc yices
 cover: smtbmc yices
 commit: abc pdr
 spare: abc pdr
+reads: smtbmc yices
 waits: abc pdr
 
 [script]
@@ -26,6 +29,7 @@ lookup: read_slang -D PROOF_LOOKUP -D ASSUME_SPARE --top ost_path_formal -f ost_
 commit: read_slang -D PROOF_COMMIT --top ost_path_formal -f ost_path.f
 select: read_slang -D PROOF_SELECT --top ost_path_formal -f ost_path.f
 spare: read_slang -D PROOF_SPARE --top ost_path_formal -f ost_path.f
+reads: read_slang -D PROOF_READS --top ost_path_formal -f ost_path.f
 waits: read_slang -D PROOF_WAITS --top ost_path_formal -f ost_path.f
 cover: read_slang -D PROOF_COVER --top ost_path_formal -f ost_path.f
 prep -top ost_path_formal

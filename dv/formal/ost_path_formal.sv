@@ -228,6 +228,7 @@ module ost_path_formal #(
   // word of each table at the watched address, which keeps its free initial value
   logic [ADDR_W-1:0] watch_addr;
   logic [TABLES-1:0][DATA_W-1:0] lane_copy_word;
+  logic [TABLES-1:0][DATA_W-1:0] host_copy_word;
 
   always_ff @(posedge clk) begin
     watch_addr <= watch_addr;
@@ -239,6 +240,7 @@ module ost_path_formal #(
       assume (u_tables.g_bank[index].u_bank.u_host_copy.watch_addr == watch_addr);
     end
     assign lane_copy_word[index] = u_tables.g_bank[index].u_bank.u_lane_copy.watch_word;
+    assign host_copy_word[index] = u_tables.g_bank[index].u_bank.u_host_copy.watch_word;
   end
 
   // expected output: the entry of table map(lane, t) for the code, at the word's time t
@@ -282,6 +284,32 @@ module ost_path_formal #(
     ref_generation <= {ref_generation[LATENCY-1:1], map.generation};
     ref_care <= {ref_care[LATENCY-1:1], word_care};
     ref_sample <= {ref_sample[LATENCY-1:1], word_expect};
+  end
+
+  // host and build reads: the word of the table at the read's cycle, 0 past the last table
+  function automatic logic [DATA_W-1:0] table_word(input logic [TABLE_W-1:0] table_index);
+    table_word = '0;
+    for (int index = 0; index < TABLES; index++) begin
+      if (table_index == TABLE_W'(index)) begin
+        table_word = host_copy_word[index];
+      end
+    end
+  endfunction
+
+  logic [2:1] host_read_care;
+  logic [2:1][DATA_W-1:0] host_read_expect;
+  logic [2:1] build_read_care;
+  logic [2:1][DATA_W-1:0] build_read_expect;
+
+  always_ff @(posedge clk) begin
+    host_read_care <= {
+      host_read_care[1], u_tables.host_read_go && host_addr == watch_addr
+    };
+    host_read_expect <= {host_read_expect[1], table_word(host_table_index)};
+    build_read_care <= {
+      build_read_care[1], u_tables.build_read_go && build_read_addr == watch_addr
+    };
+    build_read_expect <= {build_read_expect[1], table_word(build_read_table)};
   end
 
   // map of the last cycle
@@ -478,6 +506,18 @@ module ost_path_formal #(
           `SPARE_CHECK (TABLE_W'(index) == map.spare_table);
           `SPARE_CHECK (!map.table_live[index] && !lane_read.enable[index]);
         end
+      end
+`endif
+`ifdef PROOF_READS
+      // both copies of a table agree once the sweep has run, and reads return the word
+      if (!u_tables.sweep_q || u_tables.sweep_addr_q > watch_addr) begin
+        assert (lane_copy_word == host_copy_word);
+      end
+      if (rst_n && past_rst_n && table_host.done && host_read_care[2]) begin
+        assert (table_host.rdata == host_read_expect[2]);
+      end
+      if (rst_n && past_rst_n && table_build.read_data_valid && build_read_care[2]) begin
+        assert (table_build.read_data == build_read_expect[2]);
       end
 `endif
 `ifdef PROOF_COVER
