@@ -30,7 +30,11 @@ module ost_tables_checker #(
     // memories
     input logic init_busy,
     input logic [LANES:0] lane_enable,
+    input logic [LANES:0][CODE_W-2:0] lane_addr,
+    input logic [LANES:0][2*ost_pkg::ENTRY_W-1:0] lane_data,
     input logic [LANES:0] bank_write,
+    input logic [CODE_W-2:0] bank_write_addr,
+    input logic [2*ost_pkg::ENTRY_W-1:0] bank_write_data,
     input logic write_go,
     input logic host_write_go,
     input logic build_write_go,
@@ -43,19 +47,26 @@ module ost_tables_checker #(
     input logic [2*ost_pkg::ENTRY_W-1:0] host_wdata,
     input logic host_pending,
     input logic host_done,
+    input logic host_read_go,
+    input logic [2*ost_pkg::ENTRY_W-1:0] host_rdata,
 
     // build port
     input logic build_write_valid,
     input logic build_write_ready,
     input logic build_read_valid,
     input logic build_read_ready,
-    input logic build_read_data_valid
+    input logic [$clog2(LANES+1)-1:0] build_read_table,
+    input logic [CODE_W-2:0] build_read_addr,
+    input logic build_read_data_valid,
+    input logic [2*ost_pkg::ENTRY_W-1:0] build_read_data
 );
 
   import ost_pkg::*;
 
   localparam int unsigned TABLES = LANES + 1;
   localparam int unsigned TABLE_W = $clog2(TABLES);
+  localparam int unsigned WORDS = 2 ** (CODE_W - 1);
+  localparam int unsigned DATA_W = 2 * ENTRY_W;
   // bounds proven by the formal harness
   localparam int unsigned HOST_READ_WAIT = 5;
   localparam int unsigned BUILD_READ_WAIT = 3;
@@ -71,6 +82,26 @@ module ost_tables_checker #(
   logic build_owner;
   logic source_ok;
   logic selected;
+
+  // every table as written, and the word each read must return
+  logic [DATA_W-1:0] image[TABLES][WORDS];
+  logic [TABLES-1:0][DATA_W-1:0] lane_expect;
+  logic [TABLES-1:0][DATA_W-1:0] lane_expect_q;
+  logic [TABLES-1:0] lane_read_q;
+  logic [2:1] host_read_q;
+  logic [2:1][DATA_W-1:0] host_expect_q;
+  logic [2:1] build_read_q;
+  logic [2:1][DATA_W-1:0] build_expect_q;
+
+  function automatic logic [DATA_W-1:0] image_word(input logic [TABLE_W-1:0] table_index,
+                                                   input logic [CODE_W-2:0] addr);
+    image_word = '0;
+    for (int index = 0; index < TABLES; index++) begin
+      if (table_index == TABLE_W'(index)) begin
+        image_word = image[index][addr];
+      end
+    end
+  endfunction
 
   // every table is the spare or read by exactly one lane, and the inverse map agrees
   always_comb begin
@@ -124,6 +155,45 @@ module ost_tables_checker #(
       selected <= 1'b1;
     end
   end
+
+  always_comb begin
+    for (int index = 0; index < TABLES; index++) begin
+      lane_expect[index] = image[index][lane_addr[index]];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < TABLES; index++) begin
+      if (bank_write[index]) begin
+        image[index][bank_write_addr] <= bank_write_data;
+      end
+    end
+    lane_expect_q <= lane_expect;
+    host_expect_q <= {host_expect_q[1], image_word(host_table_index, host_addr)};
+    build_expect_q <= {build_expect_q[1], image_word(build_read_table, build_read_addr)};
+    if (!rst_n) begin
+      lane_read_q <= '0;
+      host_read_q <= '0;
+      build_read_q <= '0;
+    end else begin
+      lane_read_q <= lane_enable & ~bank_write;
+      host_read_q <= {host_read_q[1], host_read_go};
+      build_read_q <= {build_read_q[1], build_read_ready && build_read_valid};
+    end
+  end
+
+  // reads return the table as written: lane reads, host reads and build reads
+  for (genvar index = 0; index < TABLES; index++) begin : g_lane_read
+    a_lane_data :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_read_q[index] |-> lane_data[index] == lane_expect_q[index]);
+  end
+  a_host_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_done && host_read_q[2] |-> host_rdata == host_expect_q[2]);
+  a_build_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      build_read_data_valid && build_read_q[2] |-> build_read_data == build_expect_q[2]);
 
   // map
   a_map_permutation :
@@ -264,7 +334,11 @@ bind ost_tables ost_tables_checker #(
     .op_refuse            (ctrl.op_refuse),
     .init_busy            (init_busy),
     .lane_enable          (lane_read.enable),
+    .lane_addr            (lane_read.addr),
+    .lane_data            (lane_read.data),
     .bank_write           (bank_write),
+    .bank_write_addr      (sweep_q ? sweep_addr_q : write_addr),
+    .bank_write_data      (sweep_q ? sweep_data : write_data),
     .write_go             (write_go),
     .host_write_go        (host_write_go),
     .build_write_go       (build_write_go),
@@ -275,9 +349,14 @@ bind ost_tables ost_tables_checker #(
     .host_wdata           (host.wdata),
     .host_pending         (host_pending_q),
     .host_done            (host.done),
+    .host_read_go         (host_read_go),
+    .host_rdata           (host.rdata),
     .build_write_valid    (build.write_valid),
     .build_write_ready    (build.write_ready),
     .build_read_valid     (build.read_valid),
     .build_read_ready     (build.read_ready),
-    .build_read_data_valid(build.read_data_valid)
+    .build_read_table     (build.read_table),
+    .build_read_addr      (build.read_addr),
+    .build_read_data_valid(build.read_data_valid),
+    .build_read_data      (build.read_data)
 );
