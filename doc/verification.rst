@@ -178,6 +178,10 @@ spare      The map is a permutation with exactly one spare, which is not live.  
            was issued. Outside the init sweep a table write goes to the spare
            only, never to a live table nor to a table being read by a lane (the
            write fence).
+reads      Once the init sweep has passed a word, the lane copy and the host copy  tables
+           of every table hold the same value there. A host read and a build
+           read return the word of their table as it stood in the cycle the
+           read was granted, and 0 for a table index past the last table.
 waits      Host read answered within 5 cycles of its first waiting cycle outside  tables
            the init sweep, host write within 5 cycles in a stretch without a
            scheduler operation, build read accepted within 3 cycles.
@@ -195,10 +199,12 @@ sum        Outside a clear, the sum of all bins of each histogram, with the     
            because 6-bit codes were not decided within 400 s.
 ========== ====================================================================== ================
 
-The checkers add the full-size counterpart of ``count``. ``ost_hist_checker`` keeps an image of
-each histogram memory from its write port and the accepted words of every bin, and asserts that the
-image sum plus the write in flight equals the accepted count, that every bin written holds exactly
-its accepted words, and that a window read returns them.
+The checkers add full-size counterparts of ``reads`` and ``count``. ``ost_tables_checker`` keeps an
+image of every table from the bank writes and checks every lane, host and build read against it,
+which ties the lookup proof to the table content in simulation. ``ost_hist_checker`` keeps an image
+of each histogram memory from its write port and the accepted words of every bin, and asserts that
+the image sum plus the write in flight equals the accepted count, that every bin written holds
+exactly its accepted words, and that a window read returns them.
 
 The count proof needs no record length. It holds for every ``record_log2``, so for the longest
 record of 2^32 words too, and with 3-bit bins it includes saturation: a word whose bin is full in
@@ -218,6 +224,7 @@ lookup      smtbmc, yices     k-induction of length 8, unbounded
 count       smtbmc, yices     k-induction of length 12, unbounded
 sum         smtbmc, bitwuzla  k-induction of length 4, unbounded
 select      smtbmc, yices     k-induction of length 4, unbounded
+reads       smtbmc, yices     k-induction of length 6, unbounded
 commit      abc pdr           Unbounded
 spare       abc pdr           Unbounded
 waits       abc pdr           Unbounded
@@ -240,21 +247,23 @@ bin, selections by the timeout and by a remembered pulse, and each wait at its b
 Each proof was seen to fail on a fault planted in a copy of the RTL: the entry half taken from the
 wrong code bit, the table address taken from the wrong code bits, the marker taken from the
 candidate instead of the selection, a remembered pulse ignored, a timeout one cycle short, no fence
-after a commit, the retired table left live, no write
-forwarding from the second write stage, no forwarding of the op ahead in h3, the saturation check on
-the wrong bin, an accept that ignores the reference histogram, and host-copy writes that never yield
-to a waiting read. The k-induction tasks report such a fault as undecided rather than with a trace,
-because their base case is shorter than reset and init sweep, and that fails the target too. A fence
-of one cycle instead of 4 still passes, because the last word that reads the retired table is issued
-in the selection cycle, so the fence of 4 has 3 cycles of margin.
+after a commit, the retired table left live, no write forwarding from the second write stage, no
+forwarding of the op ahead in h3, the saturation check on the wrong bin, an accept that ignores the
+reference histogram, a host read given the build's address or the build's table, a host read granted
+against a write, and host-copy writes that never yield to a waiting read. The k-induction tasks
+report such a fault as undecided rather than with a trace, because their base case is shorter than
+reset and init sweep, and that fails the target too. A fence of one cycle instead of 4 still passes,
+because the last word that reads the retired table is issued in the selection cycle, so the fence of
+4 has 3 cycles of margin.
 
 What the proofs leave out
 -------------------------
 
 * Production sizes (16 lanes, 12-bit codes, 32-bit bins) and the macros themselves. The direct
   sum of every bin is proven at 4-bit codes only, and at 6-bit codes through the bin proof.
-* The content of the tables against the model: the lookup proof ties each sample to the lane copy
-  of its table, and simulation ties the lane copy to the model's table and to the host copy.
+* The content of the tables against the model. The lookup proof ties each sample to the lane copy
+  of its table, the reads proof ties the lane copy to the host copy, and simulation ties both to
+  the model's table.
 * ost_seq, ost_regs, ost_solve and ost_build. Scheduler operations and window requests are free
   inputs, and the register stage around the window is added by hand above.
 * Overrange handling, slot order, the reference LFSR, the taps and the output overrange bits.
