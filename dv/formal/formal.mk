@@ -17,12 +17,12 @@ formal:
 	done | tee $(FORMAL_BUILD)/summary.txt
 	@! grep -qv '^PASS' $(FORMAL_BUILD)/summary.txt
 
-# a proof passes only when sby reports PASS; a failure, an undecided proof, an error and a
-# time-out all fail
+# A proof passes only when sby reports PASS, so a failure, an undecided proof, an error and a
+# time-out all fail. abc can hang under a long TMPDIR, which is why /tmp is set.
 $(FORMAL_BUILD)/%.result: FORCE
 	@run=$*; unit=$${run%-*}; task=$${run##*-}; \
 	start=$$(date +%s); \
-	( cd $(FORMAL_DIR) && timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(FORMAL_BUILD))/$* \
+	( cd $(FORMAL_DIR) && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(FORMAL_BUILD))/$* \
 	    ost_$$unit.sby $$task ) > $(FORMAL_BUILD)/$*.log 2>&1 && code=0 || code=$$?; \
 	status=$$(awk '{print $$1; exit}' $(FORMAL_BUILD)/$*/status 2>/dev/null || true); \
 	[ $$code -ne 124 ] || status=TIMEOUT; \
