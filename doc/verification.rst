@@ -123,7 +123,7 @@ Formal
 tables, 6-bit codes (32 words a table) and, for the histograms, 3-bit bins. The proofs run in
 SymbiYosys on the SystemVerilog frontend of Yosys. Each is an sby task in ``dv/formal/``, and the
 target fails unless every task reports PASS, so a failed, undecided or timed-out proof (600 s each)
-fails it. Results go to ``build/formal/summary.txt``. The whole target takes about 2 minutes on 2
+fails it. Results go to ``build/formal/summary.txt``. The whole target took 83 s on 2
 cores.
 
 Harnesses
