@@ -38,6 +38,7 @@ ALL_TESTS := $(addprefix unit-,$(UNIT_BENCHES)) $(TOP_TESTS)
 
 -include dv/dv.mk
 -include dv/absolute.mk
+include dv/formal/formal.mk
 -include $(wildcard dv/unit/*/unit.mk)
 include syn/syn.mk
 
