@@ -39,13 +39,14 @@ ALL_TESTS := $(addprefix unit-,$(UNIT_BENCHES)) $(TOP_TESTS)
 
 -include dv/dv.mk
 -include $(wildcard dv/unit/*/unit.mk)
+include dv/mutants/mutants.mk
 
-.PHONY: all tools lint $(addprefix lint-,$(LINT_BUILDS)) test one elab synth reset-check mutants mutants-draw clean FORCE
+.PHONY: all tools lint $(addprefix lint-,$(LINT_BUILDS)) test one elab synth reset-check clean FORCE
 
 all: lint test elab
 
 tools:
-	@for tool in $(TEAM_TOOLS) verilator slang python3 shuf openssl timeout; do \
+	@for tool in $(TEAM_TOOLS) verilator slang yosys eqy python3 shuf openssl timeout; do \
 	  command -v $$tool > /dev/null || { echo "missing: $$tool"; exit 1; }; \
 	done
 	@[ -d $(PLATFORM_DIR) ] || { echo "missing: $(PLATFORM_DIR)"; exit 1; }
@@ -117,17 +118,6 @@ test:
 	@rm -rf $(BUILD)/test
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(foreach name,$(ALL_TESTS),$(BUILD)/test/$(name)/status)
 	@scripts/test_summary $(BUILD)/test $(KNOWN_FAILURES) $(ALL_TESTS)
-
-# mutants
-MUTANT_TABLE := dv/mutants/mutants.tsv
-MUTANT_UNITS ?=
-
-mutants-draw:
-	scripts/mutants draw --table $(MUTANT_TABLE)
-
-mutants:
-	scripts/mutants run --table $(MUTANT_TABLE) --jobs $(JOBS) --build $(BUILD)/mutants \
-	  $(if $(strip $(MUTANT_UNITS)),--units "$(MUTANT_UNITS)")
 
 clean:
 	rm -rf $(BUILD)
