@@ -39,6 +39,7 @@ ALL_TESTS := $(addprefix unit-,$(UNIT_BENCHES)) $(TOP_TESTS)
 
 -include dv/dv.mk
 -include $(wildcard dv/unit/*/unit.mk)
+include dv/coverage/coverage.mk
 include dv/mutants/mutants.mk
 
 .PHONY: all tools lint $(addprefix lint-,$(LINT_BUILDS)) test one elab synth reset-check clean FORCE
@@ -46,7 +47,7 @@ include dv/mutants/mutants.mk
 all: lint test elab
 
 tools:
-	@for tool in $(TEAM_TOOLS) verilator slang yosys eqy python3 shuf openssl timeout; do \
+	@for tool in $(TEAM_TOOLS) verilator verilator_coverage slang yosys eqy python3 shuf openssl timeout; do \
 	  command -v $$tool > /dev/null || { echo "missing: $$tool"; exit 1; }; \
 	done
 	@[ -d $(PLATFORM_DIR) ] || { echo "missing: $(PLATFORM_DIR)"; exit 1; }

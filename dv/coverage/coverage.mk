@@ -1,0 +1,71 @@
+# Line and branch coverage of the RTL in Verilator, from the top-level testbench and the unit benches,
+# with the cover points of the test plan. Included by the Makefile.
+
+COV_BUILD := $(BUILD)/coverage
+# The first seed of every top-level test, without the scripts and commits_200, which alone would take
+# over five minutes a seed under coverage.
+COV_SKIP := commits_200 $(DV_SCRIPT_RUNS)
+COV_RUNS := $(filter-out $(addsuffix .%,$(COV_SKIP)),\
+  $(shell sed -e 's/\#.*//' $(TEST_LIST) | awk 'NF && $$1 !~ /\./ {print $$1 "." $$2}'))
+COV_UNITS := $(UNIT_BENCHES)
+COV_COVERS := $(wildcard dv/tb/cover/ost_*_cover.sv)
+
+# The testbench's test tasks are inlined into one coroutine of several hundred thousand lines. Their
+# locals are kept out of it (-fno-localize), because the compiler otherwise takes over ten minutes on
+# its frame.
+COV_VERILATOR := verilator --cc --exe --main --timing --assert --coverage-line --coverage-user \
+  --x-assign unique --x-initial unique -fno-localize -Wno-fatal -Wno-lint -Wno-style dv/coverage/coverage.vlt
+COV_CXX_MAKE = $(MAKE) --no-print-directory -C $(1) -f V$(2).mk -f $(CURDIR)/dv/coverage/compile.mk \
+  OPT_FAST=-O1 CFG_CXXFLAGS_COROUTINES=-std=c++20 -j$(JOBS)
+
+# the cover files that bind into units of a file list
+cov_covers = $(foreach file,$(COV_COVERS),$(if $(shell grep -l "rtl/$(notdir $(file:_cover.sv=.sv))" $(1)),$(file)))
+
+.PHONY: coverage coverage-build
+
+coverage:
+	@rm -rf $(COV_BUILD)/run
+	@$(MAKE) --no-print-directory -j$(JOBS) coverage-build
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(COV_BUILD)/run/,$(addsuffix /status,$(COV_RUNS) $(addprefix unit-,$(COV_UNITS)))) || true
+	@failed=$$(cat $(COV_BUILD)/run/*/status | grep -c "^FAIL" || true); \
+	verilator_coverage --write $(COV_BUILD)/merged.dat $(COV_BUILD)/run/*/coverage.dat > /dev/null; \
+	verilator_coverage --annotate $(COV_BUILD)/annotated $(COV_BUILD)/merged.dat > /dev/null; \
+	dv/coverage/report $(COV_BUILD)/merged.dat --sources $(RTL_LIST) --exclusions dv/coverage/exclusions.txt \
+	  --cover-points dv/coverage/cover_points.txt --missed $(COV_BUILD)/missed.txt | tee $(COV_BUILD)/report.txt; \
+	status=$${PIPESTATUS[0]}; \
+	if [ "$$failed" != 0 ]; then grep -H "^FAIL" $(COV_BUILD)/run/*/status; echo "FAIL: $$failed runs failed"; exit 1; fi; \
+	exit $$status
+
+coverage-build: $(COV_BUILD)/top/ost_tb $(foreach unit,$(COV_UNITS),$(COV_BUILD)/unit-$(unit)/bench)
+
+# top-level testbench
+$(COV_BUILD)/top/ost_tb: FORCE
+	mkdir -p $(@D)
+	$(COV_VERILATOR) --top-module ost_tb --Mdir $(@D)/obj -o ost_tb \
+	  $(addprefix -f ,$(DV_FILE_LISTS)) $(CHECKER_FILES) \
+	  $(addprefix $(CURDIR)/,$(DV_CPP)) -CFLAGS -I$(CURDIR)/dv/model > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
+	$(call COV_CXX_MAKE,$(@D)/obj,ost_tb) >> $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
+	cp $(@D)/obj/ost_tb $@
+
+$(COV_BUILD)/run/%/status: FORCE
+	@mkdir -p $(@D)
+	@name=$*; test=$${name%.*}; seed=$${name##*.}; \
+	if cd $(@D) && $(CURDIR)/$(COV_BUILD)/top/ost_tb +test=$${test%%.*} +seed=$$seed +verilator+seed+$$seed \
+	  +verilator+rand+reset+2 +verilator+coverage+file+coverage.dat > sim.log 2>&1 && grep -q "^PASS test=" sim.log; \
+	then echo PASS > status; else echo "FAIL $*" > status; fi; cat status
+
+# unit benches
+$(COV_BUILD)/unit-%/bench: FORCE
+	mkdir -p $(@D)
+	$(COV_VERILATOR) --top-module $(shell scripts/bench_top $(call unit_list,$*)) --Mdir $(@D)/obj -o bench \
+	  -f $(call unit_list,$*) $(call cov_covers,$(call unit_list,$*)) \
+	  $(addprefix $(CURDIR)/,$(wildcard dv/unit/$*/*.cpp)) > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
+	$(call COV_CXX_MAKE,$(@D)/obj,$(shell scripts/bench_top $(call unit_list,$*))) >> $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
+	cp $(@D)/obj/bench $@
+
+# The unit benches start from zeros, because the solve bench checks its divider before reset.
+$(COV_BUILD)/run/unit-%/status: FORCE
+	@mkdir -p $(@D)
+	@if cd $(@D) && $(CURDIR)/$(COV_BUILD)/unit-$*/bench +seed=$(UNIT_SEED) +verilator+seed+$(UNIT_SEED) \
+	  +verilator+rand+reset+0 +verilator+coverage+file+coverage.dat > sim.log 2>&1 && ! grep -q "%Error\|FAIL" sim.log; \
+	then echo PASS > status; else echo "FAIL unit-$*" > status; fi; cat status
