@@ -109,15 +109,131 @@ solve    Statistics, matching, divider, build and checks bit for bit against a r
 regs     Registers, strobes, refusals, commands, windows and the scheduler with stand-ins
 ======== ==================================================================================
 
+Coverage
+========
+
+``make coverage`` measures line and branch coverage of the RTL in Verilator. It builds the top-level
+testbench, with the C++ plant and model, and every unit bench with coverage, runs the first seed of
+every top-level test and every unit bench once, and merges the results. The top-level runs start from
+a random state, and the unit benches from zeros, because the solve bench checks its divider before
+reset. ``commits_200`` and the NumPy tests are left out, the first because it takes over five minutes a
+seed under coverage. The target fails unless every run passes, at least 90% of the RTL's lines and
+90% of its branches are covered, every exclusion matches exactly one line and every cover point below
+is hit.
+
+Lines are those of the statement blocks that Verilator counts, and branches are both arms of every
+``if`` and of every ``?:``. A line or branch is covered when any instance of its module reaches it.
+The testbench, the checkers, the macro models and the cover modules are outside the measure.
+Uncovered lines and branches are listed in ``build/coverage/missed.txt``, and annotated sources are
+written to ``build/coverage/annotated/``.
+
+Cover points
+------------
+
+The cover points are covergroups and cover properties in ``dv/tb/cover/``, bound into the units and
+compiled with the testbench in both simulators. Verilator's ``get_coverage()`` returns 0, so
+``make coverage`` reads the bin counts from its coverage data. ``dv/coverage/cover_points.txt`` lists
+every bin and property that must be hit.
+
+================================= ============================ =====================================
+Cover point                       Covergroup, property         Hit when
+================================= ============================ =====================================
+Same code on every clock          ``hist_cg.one_code``,        A record completes whose eligible
+                                  ``same_code_record``         words all carry one code
+Commit with a second pending      ``pending_cg.second``,       A host commit or revert reaches the
+                                  ``commit_pending``           tables while a commit is armed
+Order change in accumulation      ``order_cg.order``,          ORDER_APPLY in a record that has
+                                  ``order_change_in_record``   started
+Live table read while streaming   ``read_cg.live_read``,       A window read of a live table in a
+                                  ``live_table_read``          cycle with lane lookups
+Saturation at the longest record  ``hist_cg.saturation``,      A bin saturates in a record of at
+                                  ``saturation_long_record``   least 2^BIN_W words
+Spare states                      ``spare_cg.state``           The spare is in each of its six states
+Commit policies                   ``commit_cg.policy_source``  A commit is selected under each policy
+                                                               for each source (build, host, revert)
+Command outcomes                  ``command_cg.outcome``       CMD_STATUS takes each of its five codes
+Result codes                      ``result_cg.result``         A calibration ends with each of the
+                                                               twelve result codes
+================================= ============================ =====================================
+
+The longest record (2^32 words) cannot be simulated at 32-bit bins, so the saturation point is met in
+the hist bench, whose narrow bins saturate within a 2^14-word record.
+
+Exclusions
+----------
+
+``dv/coverage/exclusions.txt`` lists each excluded line by its file and its code, with the reason.
+A line that opens a block excludes the whole block.
+
+================== ================================================================================
+File               Excluded, and why
+================== ================================================================================
+``ost_hist.sv``    The ``default`` arm of the host state machine, whose register is reset and takes
+                   three of its four codes
+``ost_solve.sv``   The ``default`` arm of the solver state machine, which takes five of eight codes
+``ost_regs.sv``    The lane range check of the order, because a 4-bit slot field cannot hold a lane
+                   of 16 or more
+``ost_regs.sv``    The field checks of the MAP and LANE_GEN reads, always true at 16 lanes
+================== ================================================================================
+
+Results
+-------
+
+``make coverage`` on the relative-mode RTL, before absolute mode, took 8 minutes at ``JOBS=2``
+including the builds:
+
+=========== ================== ==================
+Unit        Lines              Branches
+=========== ================== ==================
+build       282 of 286 (98.6%) 82 of 82 (100%)
+correct     69 of 69 (100%)    22 of 22 (100%)
+hist        187 of 187 (100%)  48 of 48 (100%)
+ingress     89 of 90 (98.9%)   31 of 32 (96.9%)
+ram         14 of 14 (100%)    10 of 10 (100%)
+regs        313 of 313 (100%)  54 of 54 (100%)
+seq         210 of 212 (99.1%) 72 of 74 (97.3%)
+solve       379 of 379 (100%)  129 of 130 (99.2%)
+sync        5 of 5 (100%)      2 of 2 (100%)
+tables      179 of 179 (100%)  46 of 46 (100%)
+Total       1727 of 1734       496 of 500
+            (99.6%)            (99.2%)
+=========== ================== ==================
+
+The lines left uncovered are the carry of the word index into its upper half (``ost_ingress``, after
+2^24 words), the SPARE_BUSY end of a calibration whose arming is refused (``ost_seq``, met only by a
+calibration reset in the arming cycle), a drain that waits for busy readers (``ost_solve``) and two
+clamps of the curve pass (``ost_build_entry``). Every cover point is hit except the result code
+ACK_TIMEOUT, which needs the calibration sine handshake of absolute mode, so ``make coverage`` fails
+until that handshake is built.
+
 Mutants
 =======
 
-``dv/mutants/mutants.tsv`` holds 30 deliberate one-line test bugs, drawn once across the units, half
-in control logic. ``make mutants`` plants each in a copy of the RTL and runs the tests named in its
-row. A build error or a wall-clock time-out is not a kill. The testbench's cycle watchdog is.
+``dv/mutants/mutants.tsv`` holds 30 deliberate one-line test bugs, drawn once with ``shuf`` across
+the units, half in control logic. Each row takes one operator from a fixed list: invert a condition,
+swap ``==`` and ``!=``, swap ``&&`` and ``||``, swap ``+`` and ``-``, drop a term, add one to a constant,
+or hold a register at its reset value. ``make mutants-draw`` made the table, and later draws only add
+rows.
+
+``make mutants`` runs every row. It copies the tree under ``build/mutants/``, finds the row's line in
+the copy by its old text (the occurrence nearest the recorded line number where the text repeats),
+replaces it with the new text and runs the tests of the row until one fails. Every test first passes
+on the unchanged tree, and three times its run time plus one minute is its wall-clock limit. A failed
+test kills the mutant, and the testbench's cycle watchdog is a failure like any other. A build error,
+a wall-clock time-out, a survivor and a row whose old text is gone each fail the run. A row leaves the
+table only if it does not build or its line is gone.
+
+A row listed in ``dv/mutants/equivalent.txt`` is proven equal to the unchanged design by eqy instead
+of being run against its tests. Row 18 sets the reset value of ``overrange_h3`` in ``ost_hist`` to 1.
+The register is read only as ``accept && overrange_h3``, and ``accept`` is low in the first cycle
+after reset because ``word_h3`` is reset. The proof compares the whole of ``ost_hist`` at production
+size. Both designs start from their state after one reset cycle, ``rst_n`` stays a free input, the
+macros are cut at their pins, and ``overrange_h3``, ``word_h3`` and ``accept`` are compared through
+the logic they drive. The same proof fails when ``overrange_h3`` is held at 1 outside reset instead,
+which shows that it can fail. No row is waived.
 
 Not yet run
 ===========
 
-Formal proofs, line and branch coverage, and the full-length acceptance runs of the requirements
-are not part of the flow yet. They are listed with the known issues in the README.
+Formal proofs and the full-length acceptance runs of the requirements are not part of the flow
+yet. They are listed with the known issues in the README.
