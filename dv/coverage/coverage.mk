@@ -25,7 +25,7 @@ cov_covers = $(foreach file,$(COV_COVERS),$(if $(shell grep -l "rtl/$(notdir $(f
 
 coverage:
 	@rm -rf $(COV_BUILD)/run
-	@$(MAKE) --no-print-directory -j$(JOBS) coverage-build
+	@$(MAKE) --no-print-directory -k -j$(JOBS) coverage-build || true
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(COV_BUILD)/run/,$(addsuffix /status,$(COV_RUNS) $(addprefix unit-,$(COV_UNITS)))) || true
 	@failed=$$(cat $(COV_BUILD)/run/*/status | grep -c "^FAIL" || true); \
 	verilator_coverage --write $(COV_BUILD)/merged.dat $(COV_BUILD)/run/*/coverage.dat > /dev/null; \
@@ -40,6 +40,7 @@ coverage-build: $(COV_BUILD)/top/ost_tb $(foreach unit,$(COV_UNITS),$(COV_BUILD)
 
 # top-level testbench
 $(COV_BUILD)/top/ost_tb: FORCE
+	rm -f $@
 	mkdir -p $(@D)
 	$(COV_VERILATOR) --top-module ost_tb --Mdir $(@D)/obj -o ost_tb \
 	  $(addprefix -f ,$(DV_FILE_LISTS)) $(CHECKER_FILES) \
@@ -56,6 +57,7 @@ $(COV_BUILD)/run/%/status: FORCE
 
 # unit benches
 $(COV_BUILD)/unit-%/bench: FORCE
+	rm -f $@
 	mkdir -p $(@D)
 	$(COV_VERILATOR) --top-module $(shell scripts/bench_top $(call unit_list,$*)) --Mdir $(@D)/obj -o bench \
 	  -f $(call unit_list,$*) $(call cov_covers,$(call unit_list,$*)) \
