@@ -169,45 +169,57 @@ Exclusions
 A line that opens a block excludes the whole block.
 
 ================== ================================================================================
-File               Excluded, and why
+Unit               Excluded, and why
 ================== ================================================================================
-``ost_hist.sv``    The ``default`` arm of the host state machine, whose register is reset and takes
-                   three of its four codes
-``ost_solve.sv``   The ``default`` arm of the solver state machine, which takes five of eight codes
-``ost_regs.sv``    The lane range check of the order, because a 4-bit slot field cannot hold a lane
+``ost_hist``       The ``default`` arm of the host state machine. The register is reset and every
+                   assignment names one of its states, so no other code is entered.
+``ost_solve``      The ``default`` arm of the solver state machine, for the same reason
+``ost_regs``       The lane range check of the order, because a 4-bit slot field cannot hold a lane
                    of 16 or more
-``ost_regs.sv``    The field checks of the MAP and LANE_GEN reads, always true at 16 lanes
+``ost_regs``       The field checks of the MAP and LANE_GEN reads, always true at 16 lanes
+``ost_solve_sine`` The ``default`` arm of the prepass state machine, for the same reason
+``ost_cosine_rom`` The 1,024 constant entries of the cosine table, which Verilator counts as one line
+                   each. They are data, checked through the solver's bit-exact comparison with
+                   the reference.
 ================== ================================================================================
 
 Results
 -------
 
-``make coverage`` on the relative-mode RTL, before absolute mode, took 8 minutes at ``JOBS=2``
-including the builds:
+``make coverage`` on the RTL with absolute mode took 8 minutes at ``JOBS=2``, builds included. The
+solve bench does not build in Verilator, which refuses its ``%+0d`` format, so that run fails and
+the target fails with it:
 
 =========== ================== ==================
 Unit        Lines              Branches
 =========== ================== ==================
-build       282 of 286 (98.6%) 82 of 82 (100%)
+build       345 of 373 (92.5%) 95 of 108 (88.0%)
 correct     69 of 69 (100%)    22 of 22 (100%)
+cosine      2 of 2 (100%)      none
 hist        187 of 187 (100%)  48 of 48 (100%)
 ingress     89 of 90 (98.9%)   31 of 32 (96.9%)
 ram         14 of 14 (100%)    10 of 10 (100%)
-regs        313 of 313 (100%)  54 of 54 (100%)
-seq         210 of 212 (99.1%) 72 of 74 (97.3%)
-solve       379 of 379 (100%)  129 of 130 (99.2%)
+regs        320 of 320 (100%)  52 of 52 (100%)
+seq         279 of 281 (99.3%) 108 of 110 (98.2%)
+solve       573 of 640 (89.5%) 191 of 226 (84.5%)
 sync        5 of 5 (100%)      2 of 2 (100%)
 tables      179 of 179 (100%)  46 of 46 (100%)
-Total       1727 of 1734       496 of 500
-            (99.6%)            (99.2%)
+Total       2062 of 2160       605 of 656
+            (95.5%)            (92.2%)
 =========== ================== ==================
 
-The lines left uncovered are the carry of the word index into its upper half (``ost_ingress``, after
-2^24 words), the SPARE_BUSY end of a calibration whose arming is refused (``ost_seq``, met only by a
-calibration reset in the arming cycle), a drain that waits for busy readers (``ost_solve``) and two
-clamps of the curve pass (``ost_build_entry``). Every cover point is hit except the result code
-ACK_TIMEOUT, which needs the calibration sine handshake of absolute mode, so ``make coverage`` fails
-until that handshake is built.
+Every cover point is hit. The solver (89.5% of lines, 84.5% of branches) and the build (88.0% of
+branches) fall short of 90% because only the solve bench reaches their absolute-mode paths: the
+sine fit and its prepass in ``ost_solve_sine``, the prepass and curve states of ``ost_solve``, the
+curve pass of ``ost_build_curve`` and the absolute entries of ``ost_build``. With the two format
+strings changed to ``%0d`` in a copy of the tree, the solve bench passes in Verilator and the totals
+are 99.6% of lines and 99.4% of branches, every unit at 98.9% or more.
+
+The lines left uncovered in that run are the carry of the word index into its upper half
+(``ost_ingress``, after 2^24 words), the SPARE_BUSY end of a calibration whose arming is refused
+(``ost_seq``, met only by a calibration reset in the arming cycle, which then reports RESET_ABORT), a
+drain that waits for busy readers (``ost_solve``) and two clamps of the entry calculation
+(``ost_build_entry``).
 
 Mutants
 =======
