@@ -247,7 +247,7 @@ macros are cut at their pins, and ``overrange_h3``, ``word_h3`` and ``accept`` a
 the logic they drive. The same proof fails when ``overrange_h3`` is held at 1 outside reset instead,
 which shows that it can fail. No row is waived.
 
-``make mutants`` kills 29 rows and proves row 18 equivalent, in under three minutes at ``JOBS=2``.
+``make mutants`` kills 29 rows and proves row 18 equivalent, in about three minutes at ``JOBS=2``.
 
 Spur acceptance
 ===============
