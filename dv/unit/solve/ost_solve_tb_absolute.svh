@@ -428,6 +428,7 @@ task automatic absolute_cases();
   for (int gap = -1; gap <= 1; gap++) begin
     int first_bins [3] = '{340000, 349506, 349522};
     int second_bins[3] = '{358897, 349545, 349529};
+    string gap_text;
     first_bin  = first_bins[gap+1];
     second_bin = second_bins[gap+1];
     model_clear();
@@ -446,9 +447,10 @@ task automatic absolute_cases();
       model_set_bin(0, k, model_get_bin(1, k));
     end
     absolute_limits(16'h0140);
-    run_absolute($sformatf("D = 2^20 %+0d", gap), 64'd1 << 20, 0,
+    gap_text = $sformatf("%s%0d", gap < 0 ? "-" : "+", gap < 0 ? -gap : gap);
+    run_absolute({"D = 2^20 ", gap_text}, 64'd1 << 20, 0,
                  gap <= 0 ? int'(RESULT_CLIPPING) : 0, -1, 0, 0);
-    check($sformatf("D = 2^20 %+0d in the model", gap), model_endpoint_span(),
+    check({"D = 2^20 ", gap_text, " in the model"}, model_endpoint_span(),
           longint'(1 << 20) + longint'(gap));
   end
 
