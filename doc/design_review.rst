@@ -21,24 +21,28 @@ First review
 3  A host read of the spare in the cycle of a build write dropped   Medium   Writes first, then reads round-robin, bounded    Tables unit bench, reads during writes and
    one of them. A window access in the first cycle after rst_n met           wait. Window accesses wait for the init sweep.   in the first cycle after rst_n. Top-level
    the init sweep.                                                                                                            test ``reset_mid_traffic``
-4  A small unlocked sine was refused as TONE_LOCKED.                Medium   AMPLITUDE_LOW comes first and is measured on     None yet (absolute mode not built)
-                                                                             the reference width.
+4  A small unlocked sine was refused as TONE_LOCKED.                Medium   AMPLITUDE_LOW comes first and is measured on     abs_refusals: a half-scale sine gives
+                                                                             the reference width.                             AMPLITUDE_LOW, a tone near fs/16
+                                                                                                                              TONE_LOCKED
 5  Counts overflowed at the longest record (2^32 words read as 0,   High     33-bit counters and sums, 34-bit centres,        Solve unit bench at L = 32 and the widest
    and C/N divided by zero).                                                 a common shift before the 32-bit divider.        divisor. Histogram bench with narrow bins
 6  A boundary pulse that never came left the commit armed forever.  High     Selection from the candidates in one cycle, a    Ingress selection checker. Top-level
    A pulse in the arming cycle had no defined outcome.                       boundary timeout, host cancel.                   ``build_boundary``, ``host_commit``,
                                                                                                                               ``boundary_gap``
-7  cal_req rose on a stale cal_ack and accumulated user-signal      High     Four-phase handshake, timeout on every wait,     None yet (absolute mode not built)
-   words. An early cal_ack drop hung the scheduler.                          guard window around each edge.
+7  cal_req rose on a stale cal_ack and accumulated user-signal      High     Four-phase handshake, timeout on every wait,     abs_ack_drop, abs_ack_drop_return,
+   words. An early cal_ack drop hung the scheduler.                          guard window around each edge.                   abs_ack_glitch, abs_ack_slow_fall,
+                                                                                                                              abs_ack_in_clear, each against the model's
+                                                                                                                              histograms; registers unit bench
 8  The calibration reset could cut a commit in half, and left a     High     The armed commit and the spare state live in     Tables unit bench, calibration reset
    spare in BUILD with no owner.                                             ost_tables. A selected commit completes.         before, in and after the selection cycle
 9  The spare was unguarded between record start and build, and a    High     A record starts only with no armed commit and    ``spare_busy``, registers unit bench.
    solve waiting for it broke the budget.                                    the spare free. One-cycle claim, or SPARE_BUSY.  Solve time measured in the solve unit
                                                                                                                               bench
-10 The full acceptance runs fit no CI budget.                       High     A separate target runs them. Per-landing tests   None yet (no full-acceptance target)
-                                                                             use fewer lanes and say so.
-11 The 1/16 LSB agreement cannot be judged on rebuilt levels, and   Medium   Comparison on centres, widths fixed.             None yet (absolute mode not built)
-   no widths were given.
+10 The full acceptance runs fit no CI budget.                       High     A separate target runs them. Per-landing tests   make absolute-acceptance, make spurs-
+                                                                             use fewer lanes and say so.                      acceptance and make spurs-margin, outside
+                                                                                                                              CI
+11 The 1/16 LSB agreement cannot be judged on rebuilt levels, and   Medium   Comparison on centres, widths fixed.             make absolute-acceptance (NumPy model
+   no widths were given.                                                                                                      within 0.038 LSB)
 12 A clear at one 32-bit word a cycle takes 4,096 cycles, not the   Medium   Histogram words of two bins with a write         Top-level test ``clear_timing``, histogram
    2,048 claimed.                                                            enable per bin.                                  unit bench
 == ================================================================ ======== ================================================ ==========================================
@@ -52,7 +56,7 @@ Second review
 1  A reference taken after correction moves with every commit.      High     The reference takes raw codes, which no commit   ``plan_drift``: 0.21 LSB rms after 100
                                                                                                                               rounds with the raw reference, 5.7 with
                                                                                                                               the corrected one. With absolute mode:
-                                                                                                                              none yet
+                                                                                                                              ``abs_curve``
    With 2^24-word records each table carries about 0.7 LSB rms of            can move, and matched positions pass through
    sampling error, of which 2/17 stays in the common curve every             one stored common curve, identity until an
    round, so after 100 rounds the curve has wandered about 3.3 LSB           absolute calibration writes it.
@@ -76,10 +80,10 @@ were reviewed again in the same way.
 == ================================================================ ======== ================================================ ==========================================
 #  Failing case                                                     Severity Fix                                              Covered by
 == ================================================================ ======== ================================================ ==========================================
-1  With 2^20-word records the target and reference histograms       High     The record length that the spur target needs     ``plan_record``: 21.6 to 25.5 dB at 2^30
-   carry about 2.8 LSB rms of sampling noise at mid-scale, as                (2^30 words a sub-ADC) is stated and is the      words on three random plants (15.7 to
-   large as the INL, and one round gains about 2 dB.                         reset value of RECORD_LOG2.                      21.2 dB at 2^28). The RTL round at that
-                                                                                                                              length is not run (see *Known issues*)
+1  With 2^20-word records the target and reference histograms       High     The record length that the spur target needs     make spurs-margin: at 2^32 words the worst
+   carry about 2.8 LSB rms of sampling noise at mid-scale, as                (2^32 words a sub-ADC) is stated and is the      of 100 random plants falls 22.5 dB (22.4
+   large as the INL, and one round gains about 2 dB.                         reset value of RECORD_LOG2.                      dB over 1,000). make spurs-acceptance on
+                                                                                                                              the RTL at 2^20 words on a comb input
 2  The span ran from the extreme occupied codes, so the sparse      Medium   The span leaves out a tail count LIM_TAIL of     Solve unit bench, Gaussian input with
    tails of a Gaussian-like input put hundreds of empty bins into            the record at each end.                          sparse tails and a missing code inside
    it and every lane was refused as MISSING_CODE.
@@ -95,7 +99,8 @@ were reviewed again in the same way.
    0.                                                                        shift.                                           h_r(j) = 1 at L = 32
 7  The calibration reset of a host commit taken from a READY build  Low      The calibration reset classifies the spare by    Tables unit bench
    result had two rules, FREE and HOST.                                      its content.
-8  T(0) was never defined for a written curve.                      Low      The curve pass writes T(0) = T(1) - 32.          None yet (curve pass not built)
+8  T(0) was never defined for a written curve.                      Low      The curve pass writes T(0) = T(1) - 32.          Solve unit bench (every T value),
+                                                                                                                              abs_curve
 9  A write of BOUNDARY_TIMEOUT while a commit was armed had no      Low      The timeout is sampled in the arming cycle.      Ingress unit bench
    defined effect.
 10 A histogram read during accumulation could wait for a valid      Low      The read takes the next cycle's slot. A read     Histogram unit bench
@@ -116,32 +121,35 @@ before their RTL was written, with worked cases in a NumPy re-implementation of 
 == ================================================================ ======== ================================================ ==========================================
 #  Failing case                                                     Severity Fix                                              Covered by
 == ================================================================ ======== ================================================ ==========================================
-1  Each target was scaled to its own end levels and the curve to    High     The target's levels use the reference's          None yet
-   the ensemble's. With sub-ADC 0 at +2 LSB offset, absolute                endpoints and gain, signed, with entries
-   tables of sub-ADCs 0 and 1 differ by 2 LSB at every input, and           clamped to 0 to 65535.
+1  Each target was scaled to its own end levels and the curve to    High     The target's levels use the reference's          abs_curve (tables through the written
+   the ensemble's. With sub-ADC 0 at +2 LSB offset, absolute                 endpoints and gain, signed, with entries         curve); the offset case on exact
+   tables of sub-ADCs 0 and 1 differ by 2 LSB at every input, and            clamped to 0 to 65535.                           histograms in the model
    a relative round then moves sub-ADC 0 by 1.9 LSB.
-2  A sine 2 LSB short of full scale still gets noise counts into    High     AMPLITUDE_LOW when an end bin of either          None yet
-   both end bins, passes the empty-bin check and leaves 1.9 LSB of           histogram holds less than LIM_END of the
-   residual INL. The reference's end bins were never checked.               record (reset value 0x0140).
-3  The residual INL depends on the sine: 0.07 LSB for a continuous  Medium   The interface states the sine and windows that   None yet
-   incommensurate tone, 0.9 to 2.8 LSB for random phases, short             the figure is measured with. The acceptance
-   windows or a tone near a small ratio.                                    test uses that sine, plus one gated case.
-4  The guard window assumed zero front-end latency. At 20 cycles    Medium   The interface bounds the offset between          None yet
-   of latency every window lets user words in and leaves 3.7 LSB            cal_ack edges and the sine's words at 16
-   of error, still accepted.                                                cycles, and a longer latency delays cal_ack.
-5  No timer ran when cal_ack rose and fell during the clear, or     Medium   One progress timer while cal_req is high and     Registers unit bench: no ack, a toggle
-   toggled faster than the 33-cycle guard, so the calibration               the record not full, restarted at the request     faster than the guard, pauses, to the
-   hung.                                                                    and at each eligible word.                        cycle
-6  A calibration reset in the curve pass left the identity curve,   Medium   A started curve pass runs to its end.            Registers unit bench, scheduler side
+2  A sine 2 LSB short of full scale still gets noise counts into    High     AMPLITUDE_LOW when an end bin of either          abs_refusals (a sine 1.5 LSB short of full
+   both end bins, passes the empty-bin check and leaves 1.9 LSB of           histogram holds less than LIM_END of the         scale with noise); solve unit bench, each
+   residual INL. The reference's end bins were never checked.                record (reset value 0x0140).                     end bin at LIM_END
+3  The residual INL depends on the sine: 0.07 LSB for a continuous  Medium   The interface states the sine and windows that   make absolute-acceptance (0.063 LSB worst
+   incommensurate tone, 0.9 to 2.8 LSB for random phases, short              the figure is measured with. The acceptance      of 16 sub-ADCs at 2^24 words). A gated
+   windows or a tone near a small ratio.                                     test uses that sine, plus one gated case.        record is checked bit for bit
+                                                                                                                              (abs_ack_drop_return), but its residual
+                                                                                                                              INL is not measured.
+4  The guard window assumed zero front-end latency. At 20 cycles    Medium   The interface bounds the offset between          abs_latency (24 cycles with cal_ack
+   of latency every window lets user words in and leaves 3.7 LSB             cal_ack edges and the sine's words at 16         delayed to match, and not delayed)
+   of error, still accepted.                                                 cycles, and a longer latency delays cal_ack.
+5  No timer ran when cal_ack rose and fell during the clear, or     Medium   One progress timer while cal_req is high and     Registers unit bench to the cycle;
+   toggled faster than the 33-cycle guard, so the calibration                the record not full, restarted at the request    abs_ack_toggle, abs_ack_in_clear,
+   hung.                                                                     and at each eligible word.                       abs_ack_drop
+6  A calibration reset in the curve pass left the identity curve,   Medium   A started curve pass runs to its end.            Registers unit bench; abs_curve_reset
    bringing back a bow that an earlier absolute round had removed.
-7  Arming "in the cycle after the build ends" contradicted the      Low      Arming follows the curve pass in absolute mode,  Registers unit bench, scheduler checker
-   curve pass that comes first.                                             stated in every place.
-8  The D check sat after LOW_BIN_COUNT in one document and with     Low      CLIPPING, first, names the D check.              None yet
-   CLIPPING in the other.
-9  ACK_TIMEOUT was not defined to the cycle, nor a write of it in   Low      Timers defined to the cycle. ACK_TIMEOUT is      Registers unit bench, mode and timeout
-   a wait.                                                                  sampled at the start of each calibration.         taken at the start
-10 Which word a histogram read costs was undefined in absolute      Low      The interface states the freedom: a word of the  None yet
-   mode, where words reach the histograms later.                            last 24 cycles or none, never an ineligible one.
-11 The accuracy budget understated the cosine term and left out     Low      Budget corrected: about 0.052 LSB worst case     None yet
-   the endpoint term.                                                       against 1/16.
+7  Arming "in the cycle after the build ends" contradicted the      Low      Arming follows the curve pass in absolute mode,  Registers unit bench, scheduler checker;
+   curve pass that comes first.                                              stated in every place.                           abs_round, abs_budget
+8  The D check sat after LOW_BIN_COUNT in one document and with     Low      CLIPPING, first, names the D check.              abs_refusals (CLIPPING by the overrange
+   CLIPPING in the other.                                                                                                     count and by the end levels); solve unit
+                                                                                                                              bench, D around 2^20
+9  ACK_TIMEOUT was not defined to the cycle, nor a write of it in   Low      Timers defined to the cycle. ACK_TIMEOUT is      Registers unit bench; abs_sampled
+   a wait.                                                                   sampled at the start of each calibration.
+10 Which word a histogram read costs was undefined in absolute      Low      The interface states the freedom: a word of the  abs_ack_drop_return (histogram reads in a
+   mode, where words reach the histograms later.                             last 24 cycles or none, never an ineligible one. pause cost no word)
+11 The accuracy budget understated the cosine term and left out     Low      Budget corrected: about 0.052 LSB worst case     make absolute-acceptance (NumPy model
+   the endpoint term.                                                        against 1/16.                                    within 0.038 LSB)
 == ================================================================ ======== ================================================ ==========================================
