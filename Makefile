@@ -49,7 +49,7 @@ include dv/mutants/mutants.mk
 all: lint test elab
 
 tools:
-	@for tool in $(TEAM_TOOLS) verilator verilator_coverage slang yosys eqy python3 shuf openssl timeout; do \
+	@for tool in $(TEAM_TOOLS) verilator verilator_coverage slang yosys sby yices-smt2 bitwuzla eqy python3 shuf openssl timeout; do \
 	  command -v $$tool > /dev/null || { echo "missing: $$tool"; exit 1; }; \
 	done
 	@[ -d $(PLATFORM_DIR) ] || { echo "missing: $(PLATFORM_DIR)"; exit 1; }
