@@ -51,9 +51,10 @@ $(COV_BUILD)/top/ost_tb: FORCE
 $(COV_BUILD)/run/%/status: FORCE
 	@mkdir -p $(@D)
 	@name=$*; test=$${name%.*}; seed=$${name##*.}; \
-	if cd $(@D) && $(CURDIR)/$(COV_BUILD)/top/ost_tb +test=$${test%%.*} +seed=$$seed +verilator+seed+$$seed \
-	  +verilator+rand+reset+2 +verilator+coverage+file+coverage.dat > sim.log 2>&1 && grep -q "^PASS test=" sim.log; \
-	then echo PASS > status; else echo "FAIL $*" > status; fi; cat status
+	if $(COV_BUILD)/top/ost_tb +test=$${test%%.*} +seed=$$seed +verilator+seed+$$seed \
+	  +verilator+rand+reset+2 +verilator+coverage+file+$(@D)/coverage.dat +dump=$(@D)/levels.txt \
+	  > $(@D)/sim.log 2>&1 && grep -q "^PASS test=" $(@D)/sim.log; \
+	then echo PASS > $(@D)/status; else echo "FAIL $*" > $(@D)/status; fi; cat $(@D)/status
 
 # unit benches
 $(COV_BUILD)/unit-%/bench: FORCE
