@@ -401,7 +401,8 @@ module ost_seq #(
       stop_q    <= stop_d;
       round_q   <= round_d;
       touched_q <= touched_d;
-      pulse_q   <= step_d != step_q;
+      // an ACK_TIMEOUT in PREPARE moves on to the next lane in PREPARE, which must start afresh
+      pulse_q   <= step_d != step_q || finish;
     end
   end
 
