@@ -3,7 +3,8 @@ FORMAL_DIR := dv/formal
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 600
 FORMAL_PROOFS := path:lookup path:commit path:select path:spare path:reads path:waits path:cover \
-  hist:count hist:wait hist:cover hist_sum:sum
+  hist:count hist:wait hist:cover hist_sum:sum \
+  seq:progress seq:handshake seq:order seq:commands seq:cover seq:cover_commands
 FORMAL_RUNS := $(subst :,-,$(FORMAL_PROOFS))
 
 .PHONY: formal
