@@ -30,7 +30,11 @@ module ost_regs_checker (
     input ost_pkg::cal_mode_e mode,
     input logic [31:0] ack_timeout,
     input logic cal_req,
-    input logic cal_ack_sync
+    input logic cal_ack_sync,
+    input logic command_bits_written,
+    input logic status_update,
+    input logic local_status,
+    input logic command_done
 );
 
   logic register_address;
@@ -112,6 +116,19 @@ module ost_regs_checker (
   one_host_command :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cmd_commands));
 
+  // every CMD write with a command bit gets exactly one result, in its command cycle
+  command_status_each :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && write_done && cmd_address && command_bits_written |=> status_update);
+
+  command_status_only_for_command :
+  assert property (@(posedge clk) disable iff (!rst_n) status_update |-> $past(
+      write_done && cmd_address && command_bits_written
+  ));
+
+  command_status_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(local_status && command_done));
+
   never_start_with_reset :
   assert property (@(posedge clk) disable iff (!rst_n) !(start && cal_reset));
 
@@ -191,5 +208,9 @@ bind ost_regs ost_regs_checker u_regs_checker (
     .mode(cfg.mode),
     .ack_timeout(cfg.ack_timeout),
     .cal_req(cal_req),
-    .cal_ack_sync(cal_ack_sync)
+    .cal_ack_sync(cal_ack_sync),
+    .command_bits_written(pstrb[0] && |pwdata[7:0]),
+    .status_update(status_update),
+    .local_status(local_status_q),
+    .command_done(command_done)
 );

@@ -41,7 +41,8 @@ module ost_seq_checker #(
     input logic build_curve_start,
     input logic solve_curve_done,
     input logic build_curve_done,
-    input logic curve_clear
+    input logic curve_clear,
+    input logic curve_clear_command
 );
 
   import ost_pkg::*;
@@ -53,6 +54,8 @@ module ost_seq_checker #(
 
   logic host_table_command;
   logic schedule_op;
+  table_op_e host_op;
+  logic arm_owed_q;
 
   // calibration start and mode, found from the state and the events alone
   logic state_was_clear_q;
@@ -85,6 +88,24 @@ module ost_seq_checker #(
   logic curve_complete_q;
 
   assign host_table_command = |host_commands;
+
+  always_comb begin
+    host_op = TABLE_OP_NONE;
+    if (host_commands[5]) begin
+      host_op = TABLE_OP_HOST_COMMIT;
+    end else if (host_commands[4]) begin
+      host_op = TABLE_OP_REVERT;
+    end else if (host_commands[3]) begin
+      host_op = TABLE_OP_CANCEL;
+    end else if (host_commands[2]) begin
+      host_op = TABLE_OP_CLAIM;
+    end else if (host_commands[1]) begin
+      host_op = TABLE_OP_RELEASE;
+    end else if (host_commands[0]) begin
+      host_op = TABLE_OP_DISCARD;
+    end
+  end
+
   assign schedule_op = op == TABLE_OP_BUILD_CLAIM || op == TABLE_OP_BUILD_FAIL ||
       op == TABLE_OP_ARM_BUILD;
 
@@ -166,6 +187,11 @@ module ost_seq_checker #(
 
   request_rises_on_ack_low :
   assert property (@(posedge clk) disable iff (!rst_n) cal_req && !cal_req_q |-> !cal_ack_q);
+
+  // also in a calibration that starts in PREPARE right after one that ended there
+  request_after_ack_low :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && waiting && !cal_ack_sync && !cal_reset |=> cal_req);
 
   request_only_in_absolute :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -271,6 +297,22 @@ module ost_seq_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       curve_clear |-> !busy && !solve_pending_q && !build_pending_q);
 
+  // an accepted build is armed once, unless a calibration reset comes first
+  always_ff @(posedge clk) begin
+    if (!rst_n || cal_reset || op == TABLE_OP_ARM_BUILD) begin
+      arm_owed_q <= 1'b0;
+    end else if (state == SEQ_SOLVE && !build_start && build_done && build_result == RESULT_OK) begin
+      arm_owed_q <= 1'b1;
+    end
+  end
+
+  arm_at_most_once :
+  assert property (@(posedge clk) disable iff (!rst_n) op == TABLE_OP_ARM_BUILD |-> arm_owed_q);
+
+  arm_before_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arm_owed_q && (cal_done || cal_refused) |-> cal_reset || op == TABLE_OP_ARM_BUILD);
+
   // state
   state_legal :
   assert property (@(posedge clk) disable iff (!rst_n) state inside {[SEQ_IDLE : SEQ_CURVE]});
@@ -289,6 +331,22 @@ module ost_seq_checker #(
 
   host_command_answered :
   assert property (@(posedge clk) disable iff (!rst_n) host_table_command |-> command_done);
+
+  command_done_only_for_command :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      command_done == (host_table_command || curve_clear_command));
+
+  host_op_from_command :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op != TABLE_OP_NONE && !schedule_op |-> op == host_op);
+
+  host_command_ok_when_applied :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_table_command && op == host_op && op_accept |-> command_code == COMMAND_OK);
+
+  curve_clear_ok_when_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      curve_clear_command |-> (command_code == COMMAND_OK) == curve_clear);
 
   host_command_loses_to_schedule :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -424,5 +482,6 @@ bind ost_seq ost_seq_checker #(
     .build_curve_start(build_ctrl.curve_start),
     .solve_curve_done(solve_ctrl.curve_done),
     .build_curve_done(build_ctrl.curve_done),
-    .curve_clear(build_ctrl.curve_clear)
+    .curve_clear(build_ctrl.curve_clear),
+    .curve_clear_command(command.curve_clear)
 );
