@@ -122,8 +122,8 @@ row. A build error or a wall-clock time-out is not a kill. The testbench's cycle
 Formal
 ======
 
-``make formal`` proves the correction path and the histograms at the small size: 4 lanes and so 5
-tables, 6-bit codes (32 words a table) and, for the histograms, 3-bit bins. The proofs run in
+``make formal`` proves the correction path, the histograms and the scheduler at the small size: 4
+lanes and so 5 tables, 6-bit codes (32 words a table) and, for the histograms, 3-bit bins. The proofs run in
 SymbiYosys on the SystemVerilog frontend of Yosys. Each is an sby task in ``dv/formal/``, and the
 target fails unless every task reports PASS, so a failed, undecided or timed-out proof (600 s each)
 fails it. Results go to ``build/formal/summary.txt``. The whole target took 83 s on 2
@@ -144,6 +144,32 @@ The environment is held to these assumptions only:
 * A window request is held, with its command, until done and dropped in the cycle after.
 * A build read is held, with its table and address, until ready, and a build write until ready.
 
+``ost_seq_formal`` instantiates ost_seq, and ost_regs as well in the command tasks, where every
+command and setting comes from free APB transfers. In the other tasks the commands and settings are
+free inputs, one command a cycle as the registers give them. The tables, histograms, solver and build
+are replaced by small models whose outputs are free within their handshakes:
+
+* A table operation is accepted only when one is given. One commit is armed at a time, and it ends
+  with ``commit_done``, an accepted cancel or a calibration reset. A cancel is accepted only while
+  a commit is armed and not in its selection cycle.
+* The clear ends only while running, and the init sweeps end once after ``rst_n``.
+* An eligible word comes only while the record is open, not full, not halted by a calibration
+  reset and outside a clear. It does not need the gate, which only widens what the scheduler meets.
+  The record is full after a free number of words (1 or 2), and ``record_done`` follows 2 cycles
+  later.
+* The statistics, the build and each curve pass answer only after their start. A calibration
+  reset ends the statistics and the build, but not a curve pass. Results are the ones each unit can
+  give.
+* ``ACK_TIMEOUT`` is at most 8 at each calibration start. ``cal_ack`` after its synchronizer is free.
+* An APB access phase follows its setup phase and keeps its controls until ``pready``.
+
+The progress task, and the cover task, add bounds on the answers: the init sweeps and a clear end
+within 4 cycles, the statistics and the build answer within 3 cycles of their start and a curve
+pass within 4, an armed commit ends within 4 cycles of the arming, an eligible word comes within 4
+cycles of the previous one or of the record's opening, and while a calibration waits in CLEAR the
+spare is free of host commands, host writes and armed commits at least once in every 4 cycles.
+``ACK_TIMEOUT`` is nonzero at the start of an absolute calibration.
+
 The memories are abstracted. ``dv/formal/ram/`` holds stand-ins for ``ost_ram_sp`` and
 ``ost_ram_1r1w`` that keep one word, at an address that the solver chooses freely in the first
 cycle and that is the same in every memory of a harness. A read of that word returns what was
@@ -155,7 +181,8 @@ Properties
 ----------
 
 Each property below is an immediate assertion in a harness and is also written as a concurrent
-assertion in the bound checker of its unit, which runs in every simulation.
+assertion in the bound checker of its unit, which runs in every simulation. The progress bounds are
+the exception, because they hold only for the bounded models of the harness.
 
 ========== ====================================================================== ================
 Task       Property                                                               Checker
@@ -200,6 +227,32 @@ wait       A histogram window read is answered within 19 cycles of its first    
 sum        Outside a clear, the sum of all bins of each histogram, with the       hist
            write in flight applied, equals the accepted count. At 4-bit codes,
            because 6-bit codes were not decided within 400 s.
+handshake  ``cal_req`` is low in ``rst_n``, from the cycle after a calibration    seq
+           reset, outside absolute calibrations and outside CLEAR and
+           ACCUMULATE. It rises only in the cycle after step 1 saw ack low,
+           and always does, including in a calibration that starts in PREPARE
+           right after one that ended there. With T = ``ACK_TIMEOUT`` sampled
+           at the start s, the calibration ends with ACK_TIMEOUT exactly when
+           ack is still high in step 1 at s + T, or when ``cal_req`` is high
+           with the record not full T cycles after the later of its rise and
+           the last eligible word. ``cal_req`` is low in the next cycle. The
+           calibration start seen at the ports is the scheduler's own.
+progress   Every calibration ends (CAL_DONE or CAL_REFUSED, the result written    (none)
+           in the next cycle) at most 40 cycles after its first busy cycle.
+           SEQ_STATE CURVE lasts at most 4 cycles, and an accepted build is
+           armed at most 5 cycles after the build ends, unless a calibration
+           reset comes first. These are the bounds of the models above.
+order      The scheduler's own record of running curve passes agrees with the     seq
+           units. No histogram clear starts while a curve pass runs. An accepted
+           build is armed at most once, and a calibration that owes the arming
+           does not end without it unless a calibration reset ends it.
+commands   Every write of ``CMD`` with a command bit gets exactly one result in   seq, regs
+           its command cycle, from the registers or from the scheduler, and no
+           other cycle gets one. The table operation of a cycle is the
+           scheduler's or the command's. A table command reports OK exactly
+           when its operation reached ost_tables and was accepted, BUSY only
+           against a scheduler operation or the init sweep, and CURVE_CLEAR
+           reports OK exactly when it clears the curve.
 ========== ====================================================================== ================
 
 The checkers add full-size counterparts of ``reads`` and ``count``. ``ost_tables_checker`` keeps an
@@ -232,7 +285,12 @@ commit      abc pdr           Unbounded
 spare       abc pdr           Unbounded
 waits       abc pdr           Unbounded
 wait        abc pdr           Unbounded
-cover       smtbmc, yices     Bounded, 48 steps (path) and 72 steps (histograms)
+handshake   abc pdr           Unbounded
+progress    abc pdr           Unbounded
+order       abc pdr           Unbounded
+commands    abc pdr           Unbounded
+cover       smtbmc, yices     Bounded, 48 steps (path), 72 steps (histograms), 40 steps (scheduler)
+                              and 24 steps (scheduler with registers)
 =========== ================= =====================================================================
 
 The lookup task assumes the spare properties, which the spare task proves on the same harness
@@ -242,10 +300,16 @@ the watched word once it has passed it, and every op on the watched word in h2, 
 stages holds the word as the ops before it left it (``ost_hist_pipe_formal``, bound to
 ``ost_hist_pipe``). The sum task carries the same helpers for every word
 (``ost_hist_pipe_image_formal``), and the select task relates the timeout count and the boundary
-memory of ost_ingress to the rule. The cover tasks show that the assumptions leave the interesting
+memory of ost_ingress to the rule. The handshake task carries helper assertions that tie the scheduler's one timer
+to the reference: its count, its match flag and its sampled ``ACK_TIMEOUT`` against the cycles since
+s, since the rise of ``cal_req`` or since the last eligible word. The cover tasks show that the assumptions leave the interesting
 cases reachable: a marked word with a watched entry after a commit, a write into the retired table
 as the fence ends, a bin filled to saturation and then refusing a word, a window read of a counted
-bin, selections by the timeout and by a remembered pulse, and each wait at its bound.
+bin, selections by the timeout and by a remembered pulse, and each wait at its bound. For the scheduler
+they reach an ACK_TIMEOUT in step 1 and one after an eligible word, a rise of ``cal_req`` with T above
+4, the fall of ``cal_req`` at a full record, an absolute calibration that is armed after its curve
+pass and ends with CAL_DONE, a clear after a wait for a curve pass, and command results from the
+registers, from the scheduler with OK, with BUSY outside the init sweep and for CURVE_CLEAR.
 
 Each proof was seen to fail on a fault planted in a copy of the RTL: the entry half taken from the
 wrong code bit, the table address taken from the wrong code bits, the marker taken from the
@@ -253,7 +317,13 @@ candidate instead of the selection, a remembered pulse ignored, a timeout one cy
 after a commit, the retired table left live, no write forwarding from the second write stage, no
 forwarding of the op ahead in h3, the saturation check on the wrong bin, an accept that ignores the
 reference histogram, a host read given the build's address or the build's table, a host read granted
-against a write, and host-copy writes that never yield to a waiting read. The k-induction tasks
+against a write, and host-copy writes that never yield to a waiting read. In the scheduler: no start pulse after an
+ACK_TIMEOUT in PREPARE (the fault found by the handshake task, which the progress task also shows as
+a calibration that never ends), a timer match one cycle early, ``cal_req`` raised without ack low,
+no timer restart at an eligible word, ``cal_req`` kept through a calibration reset, a start that
+skips the wait for a curve pass, the arming repeated in WAIT_COMMIT, a curve pass that is never
+seen to end, a statistics start that waits for a done in its own start cycle, a table command
+reported OK against a scheduler operation, and a result from the scheduler for ORDER_APPLY. The k-induction tasks
 report such a fault as undecided rather than with a trace, because their base case is shorter than
 reset and init sweep, and that fails the target too. A fence of one cycle instead of 4 still passes,
 because the last word that reads the retired table is issued in the selection cycle, so the fence of
@@ -267,8 +337,17 @@ What the proofs leave out
 * The content of the tables against the model. The lookup proof ties each sample to the lane copy
   of its table, the reads proof ties the lane copy to the host copy, and simulation ties both to
   the model's table.
-* ost_seq, ost_regs, ost_solve and ost_build. Scheduler operations and window requests are free
-  inputs, and the register stage around the window is added by hand above.
+* ost_solve and ost_build, and the window reads of ost_regs. In the path and histogram harnesses
+  scheduler operations and window requests are free inputs, and the register stage around the
+  window is added by hand above.
+* In the scheduler proofs, the units behind the scheduler are the models above. The spare's state
+  is free apart from ARMED, so the claim and the arming may be refused in any state. The guard
+  window and the gate are not proven here (the checker covers them in simulation), records are 1
+  or 2 words long and ``ACK_TIMEOUT`` is at most 8, so the timer's count above 9 is not reached.
+* The progress bounds hold for the assumed answer bounds only. With the production clear of 2,048
+  cycles, records of 2^L words and a host that may hold the spare, a calibration can wait much
+  longer or, in relative mode with the spare held, without end. Those bounds are not checked in
+  simulation.
 * Overrange handling, slot order, the reference LFSR, the taps and the output overrange bits.
 * Solver reads of the histograms, and window reads that meet a clear (the 2,072-cycle bound).
 * Table window writes while the scheduler issues an operation in every cycle, which can hold them
