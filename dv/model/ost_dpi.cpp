@@ -1,5 +1,8 @@
 #include <algorithm>
 #include <array>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
 #include <cstdint>
 
 #include "ost_model.h"
@@ -153,8 +156,10 @@ int model_pending() { return static_cast<int>(model.pending()); }
 long long model_oldest_cycle() { return model.oldest_cycle(); }
 long long model_word_count() { return static_cast<long long>(model.word_count()); }
 long long model_word_cycle(long long index) {
-  if (index < 0 || static_cast<uint64_t>(index) >= model.word_count()) return -1;
-  return model.history()[static_cast<size_t>(index)].cycle;
+  if (index < 0 || static_cast<uint64_t>(index) >= model.word_count() ||
+      static_cast<uint64_t>(index) < model.first_kept_word())
+    return -1;
+  return model.word_at(static_cast<uint64_t>(index)).cycle;
 }
 
 // tables, map and commit
@@ -205,6 +210,7 @@ void model_set_limit(int offset, int value) {
     case 0x050: limits.inl = v & 0xFFFF; break;
     case 0x054: limits.clamp = v & 0xFFFF; break;
     case 0x058: limits.tail = v & 0xFFFF; break;
+    case 0x05C: limits.end = v & 0xFFFF; break;
     default: break;
   }
 }
@@ -239,6 +245,214 @@ int model_inl_peak() {
     peak = std::max(peak, error < 0 ? -error : error);
   }
   return peak;
+}
+
+}  // extern "C"
+
+// absolute mode
+extern "C" {
+
+void plant_calibration_sine(int center_milli, int amplitude_milli, int golden_multiple) {
+  plant.set_calibration_sine(milli(center_milli), milli(amplitude_milli), golden_multiple,
+                             6.283185307179586 * setup_random.uniform());
+}
+// a tone of whole cycles per word plus a drift given in cycles per 2^30 words
+void plant_calibration_tone(int center_milli, int amplitude_milli, int whole, int drift) {
+  plant.set_calibration_tone(milli(center_milli), milli(amplitude_milli),
+                             whole + std::ldexp(static_cast<double>(drift), -30),
+                             6.283185307179586 * setup_random.uniform());
+}
+void plant_select_calibration(int on) { plant.select_calibration(on != 0); }
+int plant_calibration_selected() { return plant.calibration_selected() ? 1 : 0; }
+void plant_gain(int lane, int gain_ppm) { plant.set_gain(lane, 1.0 + gain_ppm * 1e-6); }
+double plant_input_level(int lane, int k) { return plant.input_level(lane, k); }
+
+void model_ack_port(long long cycle, int level) { model.ack_port(cycle, level != 0); }
+int model_ack_level(long long cycle) { return model.ack_level(cycle) ? 1 : 0; }
+int model_ack_guard(long long cycle) { return model.ack_guard(cycle) ? 1 : 0; }
+
+int model_calibrate_absolute(long long record_index, int record_log2, int target, int seed,
+                             int claim_ok, int curve_pass) {
+  return model.calibrate_absolute(static_cast<uint64_t>(record_index), record_log2, target,
+                                  static_cast<uint16_t>(seed), claim_ok != 0, curve_pass != 0);
+}
+int model_accumulate_absolute(long long record_index, int record_log2, int target, int seed,
+                              long long stop_cycle) {
+  return model.accumulate_absolute(static_cast<uint64_t>(record_index), record_log2, target,
+                                   static_cast<uint16_t>(seed), stop_cycle)
+             ? 1
+             : 0;
+}
+long long model_progress_failure(long long request_cycle, int timeout, long long record_index,
+                                 int record_log2) {
+  return model.progress_failure(request_cycle, static_cast<uint32_t>(timeout),
+                                static_cast<uint64_t>(record_index), record_log2);
+}
+int model_statistics_absolute() { return model.statistics_absolute(); }
+int model_solve_loaded_absolute() { return model.solve_loaded_absolute(); }
+long long model_record_words() { return static_cast<long long>(model.record_words()); }
+long long model_last_eligible_cycle() { return model.last_eligible_cycle(); }
+long long model_eligible_cycle(int n) {
+  const auto& cycles = model.eligible_cycles();
+  return n >= 0 && static_cast<size_t>(n) < cycles.size() ? cycles[n] : -1;
+}
+int model_target_level(int k) { return model.target_level(k); }
+int model_reference_level(int k) { return model.reference_level(k); }
+int model_curve(int j) { return model.curve(j); }
+int model_curve_valid() { return model.curve_valid() ? 1 : 0; }
+int model_curve_clear(int running) { return model.command_curve_clear(running != 0); }
+void model_curve_pass() { model.curve_pass(); }
+void model_abort_build(int written) { model.abort_build(written != 0); }
+void model_forget_before(long long index) { model.forget_before(static_cast<uint64_t>(index)); }
+int model_new_entry(int code) { return model.new_entry(code); }
+// a script run from the testbench, its output in the simulation log
+int run_command(const char* command) {
+  std::fflush(stdout);
+  const int status = std::system(command);
+  return status == 0 ? 0 : (status < 0 ? -1 : (status >> 8) | 1);
+}
+long long model_endpoint_span() { return model.stats().d; }
+int model_gain() { return static_cast<int>(model.stats().gain); }
+
+}  // extern "C"
+
+// Design review case on exact histograms: sub-ADC 0 sits 2 LSB above the others. Its absolute table
+// must agree with sub-ADC 1's at equal inputs, and a relative calibration through the written curve
+// must leave it where the absolute one put it.
+namespace {
+
+constexpr uint64_t kExactTotal = uint64_t{1} << 30;
+
+// counts of one sub-ADC, rounded on the cumulative, from the probability below each input level
+template <typename Below>
+void exact_counts(const ost::Plant& source, int lane, Below below, std::array<double, 4096>& share) {
+  double previous = 0.0;
+  for (int k = 0; k < 4096; ++k) {
+    const double through = k < 4095 ? below(source.input_level(lane, k + 1)) : 1.0;
+    share[k] = through - previous;
+    previous = through;
+  }
+}
+
+void load_counts(ost::Model& target, int select, const std::array<double, 4096>& share) {
+  double sum = 0.0;
+  uint64_t previous = 0;
+  for (int k = 0; k < 4096; ++k) {
+    sum += share[k];
+    const uint64_t through = k < 4095 ? static_cast<uint64_t>(std::llround(sum * kExactTotal)) : kExactTotal;
+    target.set_hist(select, k, static_cast<uint32_t>(through - previous));
+    previous = through;
+  }
+}
+
+struct ReviewCase {
+  bool done = false;
+  int equal_input_milli = 0;
+  int relative_milli = 0;
+  int identity_milli = 0;
+  int relative_peak_milli = 0;
+  int result = -1;
+};
+
+ReviewCase review;
+
+void run_review() {
+  ost::Plant source;
+  source.reset(99);
+  ost::Random draw(7);
+  for (int lane = 0; lane < ost::kLanes; ++lane) source.set_random_inl(lane, 3.0, true);
+  source.set_offset(0, 2.0);
+  const double amplitude = 2068.0;
+  auto sine_below = [&](double level) {
+    return 0.5 + std::asin(std::clamp((level - 2047.5) / amplitude, -1.0, 1.0)) / M_PI;
+  };
+  auto uniform_below = [&](double level) { return std::clamp((level - 300.0) / 3500.0, 0.0, 1.0); };
+
+  std::array<std::array<double, 4096>, ost::kLanes> sine{};
+  std::array<std::array<double, 4096>, ost::kLanes> user{};
+  std::array<double, 4096> sine_mix{};
+  std::array<double, 4096> user_mix{};
+  for (int lane = 0; lane < ost::kLanes; ++lane) {
+    exact_counts(source, lane, sine_below, sine[lane]);
+    exact_counts(source, lane, uniform_below, user[lane]);
+    for (int k = 0; k < 4096; ++k) {
+      sine_mix[k] += sine[lane][k] / ost::kLanes;
+      user_mix[k] += user[lane][k] / ost::kLanes;
+    }
+  }
+
+  // absolute tables of sub-ADCs 0 and 1, and the curve
+  std::array<std::array<int32_t, 4096>, 2> absolute{};
+  std::vector<int32_t> curve(4096);
+  for (int lane = 0; lane < 2; ++lane) {
+    ost::Model calibration;
+    calibration.limits().clip = 0xFFFF;
+    calibration.limits().inl = 0xFFFF;
+    load_counts(calibration, 0, sine[lane]);
+    load_counts(calibration, 1, sine_mix);
+    calibration.set_counts(kExactTotal, 0);
+    review.result = calibration.solve_loaded_absolute();
+    if (review.result != ost::kResultOk) return;
+    for (int k = 0; k < 4096; ++k) absolute[lane][k] = calibration.built_entry(k);
+    for (int j = 0; j < 4096; ++j) curve[j] = calibration.curve(j);
+  }
+
+  // the corrected value of both at the same inputs
+  double sum = 0.0;
+  int count = 0;
+  for (double input = 150.0; input < 3945.0; input += 0.37) {
+    std::array<int, 2> code{};
+    for (int lane = 0; lane < 2; ++lane) {
+      bool overrange = false;
+      source.convert(lane, input, code[lane], overrange);
+    }
+    sum += absolute[0][code[0]] - absolute[1][code[1]];
+    ++count;
+  }
+  review.equal_input_milli = static_cast<int>(std::lround(sum / count / 16.0 * 1000.0));
+
+  // relative calibration of sub-ADC 0 through the curve, and through the identity for contrast
+  for (int pass = 0; pass < 2; ++pass) {
+    ost::Model calibration;
+    calibration.limits().inl = 0xFFFF;
+    calibration.limits().dist = 0xFFFF;
+    if (pass == 0) calibration.set_curve(curve);
+    load_counts(calibration, 0, user[0]);
+    load_counts(calibration, 1, user_mix);
+    calibration.set_counts(kExactTotal, 0);
+    review.result = calibration.solve_loaded(0);
+    if (review.result != ost::kResultOk) return;
+    double shift = 0.0;
+    int peak = 0;
+    const int first = calibration.stats().k_lo + 50;
+    const int last = calibration.stats().k_hi - 50;
+    for (int k = first; k <= last; ++k) {
+      shift += calibration.built_entry(k) - absolute[0][k];
+      peak = std::max(peak, std::abs(calibration.built_entry(k) - absolute[0][k]));
+    }
+    if (pass == 0) review.relative_peak_milli = peak * 1000 / 16;
+    const int milli = static_cast<int>(std::lround(shift / (last - first + 1) / 16.0 * 1000.0));
+    (pass == 0 ? review.relative_milli : review.identity_milli) = milli;
+  }
+  review.done = true;
+}
+
+}  // namespace
+
+extern "C" {
+
+// 0: mean difference of sub-ADCs 0 and 1 at equal inputs, 1: relative minus absolute table of
+// sub-ADC 0 through the curve, 2: the same through the identity curve, 3: the largest difference
+// through the curve, all in 1/1000 LSB; 4: the result code of the case
+int model_review_offset(int quantity) {
+  if (!review.done && review.result < 0) run_review();
+  switch (quantity) {
+    case 0: return review.equal_input_milli;
+    case 1: return review.relative_milli;
+    case 2: return review.identity_milli;
+    case 3: return review.relative_peak_milli;
+    default: return review.done ? ost::kResultOk : review.result;
+  }
 }
 
 }  // extern "C"
