@@ -380,11 +380,11 @@ Formal
 ======
 
 ``make formal`` proves the correction path, the histograms and the scheduler at the small size: 4
-lanes and so 5 tables, 6-bit codes (32 words a table) and, for the histograms, 3-bit bins. The proofs run in
-SymbiYosys on the SystemVerilog frontend of Yosys. Each is an sby task in ``dv/formal/``, and the
-target fails unless every task reports PASS, so a failed, undecided or timed-out proof (600 s each)
-fails it. Results go to ``build/formal/summary.txt``. The whole target took 83 s on 2
-cores.
+lanes and so 5 tables, 6-bit codes (32 words a table) and, for the histograms, 3-bit bins. The
+proofs run in SymbiYosys on the SystemVerilog frontend of Yosys. Each is an sby task in
+``dv/formal/``, and the target fails unless every task reports PASS, so a failed, undecided or
+timed-out proof (600 s each) fails it. Results go to ``build/formal/summary.txt``. The whole
+target took 186 s on 2 cores, of which the scheduler's progress task took 153 s.
 
 Harnesses
 ---------
