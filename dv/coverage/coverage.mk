@@ -3,7 +3,7 @@
 
 COV_BUILD := $(BUILD)/coverage
 # The first seed of every top-level test, without the scripts, commits_200 and abs_acceptance, which
-# take five and ten minutes a seed under coverage and reach no line that abs_one_lane does not.
+# take five and ten minutes a seed under coverage.
 COV_SKIP := commits_200 abs_acceptance $(DV_SCRIPT_RUNS)
 COV_RUNS := $(filter-out $(addsuffix .%,$(COV_SKIP)),\
   $(shell sed -e 's/\#.*//' $(TEST_LIST) | awk 'NF && $$1 !~ /\./ {print $$1 "." $$2}'))
