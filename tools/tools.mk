@@ -7,10 +7,11 @@ EQCHECK ?= eqcheck
 SIM_FLAGS ?=
 SYNTH_THREADS ?= $(JOBS)
 
-# sim_run: build dir, file lists, C++ sources, top, seed, plusargs, and the module that starts in a
-# random two-state (ost_top when left out). sim.status reads "refused" when the build failed.
+# sim_run: build dir, file lists, C++ sources, top, seed, plusargs, the module that starts in a
+# random two-state (ost_top when left out), and the top's parameters as NAME=VALUE words.
+# sim.status reads "refused" when the build failed.
 sim_run = mkdir -p $(1) && \
-  $(SIM) sim $(addprefix -f ,$(2)) $(3) --top $(4) --seed $(5) \
+  $(SIM) sim $(addprefix -f ,$(2)) $(3) --top $(4) --seed $(5) $(addprefix -G ,$(8)) \
     --two-state=random:$(5) --two-state-module $(or $(strip $(7)),ost_top) \
     --status $(1)/sim.status --status-ended $(SIM_FLAGS) $(6) > $(1)/sim.log 2>&1 || { tail -n 30 $(1)/sim.log; exit 1; }
 
