@@ -20,6 +20,12 @@ double milli(int value) { return value / 1000.0; }
 
 extern "C" {
 
+// sizes of the build under test
+void model_configure(int lanes, int code_width) {
+  plant.configure(lanes, code_width);
+  model.configure(lanes, code_width);
+}
+
 // plant
 void plant_reset(int seed) {
   plant.reset(static_cast<uint64_t>(seed) * 0x100000001B3ull + 7);

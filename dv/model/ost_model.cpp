@@ -25,10 +25,11 @@ uint16_t lfsr_next(uint16_t state) {
   return static_cast<uint16_t>((state << 1) | feedback);
 }
 
-bool is_permutation(const std::array<uint8_t, kModelLanes>& order) {
+bool is_permutation(const std::array<uint8_t, kModelLanes>& order, int lanes) {
   std::array<bool, kModelLanes> seen{};
-  for (uint8_t lane : order) {
-    if (lane >= kModelLanes || seen[lane]) return false;
+  for (int slot = 0; slot < lanes; ++slot) {
+    const uint8_t lane = order[slot];
+    if (lane >= lanes || seen[lane]) return false;
     seen[lane] = true;
   }
   return true;
@@ -40,12 +41,13 @@ uint32_t match_fraction(uint64_t num, uint64_t reference_bin) {
   return static_cast<uint32_t>(std::min<uint64_t>(kFractionMax, quotient));
 }
 
-int32_t curve_entry(const std::vector<int32_t>& curve, bool curve_valid, int j, uint32_t f) {
+int32_t curve_entry(const std::vector<int32_t>& curve, bool curve_valid, int j, uint32_t f,
+                    int codes) {
   auto level = [&](int code) -> int64_t {
     return curve_valid ? curve[code] : int64_t{32} * code - 16;
   };
   const int64_t lower = level(j);
-  const int64_t upper = j < kEntries - 1 ? level(j + 1) : lower + 32;
+  const int64_t upper = j < codes - 1 ? level(j + 1) : lower + 32;
   const int64_t width = clamp64(upper - lower, 0, kWidthMax);
   const int64_t value = lower + ((static_cast<int64_t>(f) * width) >> kFractionBits);
   return static_cast<int32_t>(clamp64(floor_half(value + 1), 0, kEntryMax));
@@ -53,10 +55,16 @@ int32_t curve_entry(const std::vector<int32_t>& curve, bool curve_valid, int j, 
 
 Model::Model() { reset(); }
 
+void Model::configure(int lanes, int code_width) {
+  lanes_ = std::clamp(lanes, 2, kModelLanes);
+  codes_ = std::clamp(1 << code_width, 4, kEntries);
+  reset();
+}
+
 void Model::reset() {
   for (auto& table : tables_)
     for (int code = 0; code < kEntries; ++code) table[code] = static_cast<uint16_t>(16 * code);
-  for (int lane = 0; lane < kModelLanes; ++lane) {
+  for (int lane = 0; lane < lanes_; ++lane) {
     map_[lane] = lane;
     lane_generation_[lane] = 0;
     order_[lane] = static_cast<uint8_t>(lane);
@@ -64,7 +72,7 @@ void Model::reset() {
   out_map_ = map_;
   out_map_generation_ = 0;
   map_changes_.clear();
-  spare_ = kModelLanes;
+  spare_ = lanes_;
   spare_state_ = kSpareFree;
   spare_lane_ = 0;
   generation_ = 0;
@@ -85,12 +93,12 @@ void Model::reset() {
 }
 
 int Model::handled_code(int code, bool overrange) const {
-  if (overrange_mode_ == 1 && overrange) return (code & 0x800) ? 4095 : 0;
+  if (overrange_mode_ == 1 && overrange) return (code & (codes_ / 2)) ? codes_ - 1 : 0;
   return code;
 }
 
 bool Model::order_apply(const std::array<uint8_t, kModelLanes>& order, int64_t effective_cycle) {
-  if (!is_permutation(order)) return false;
+  if (!is_permutation(order, lanes_)) return false;
   pending_order_ = order;
   order_pending_ = true;
   order_cycle_ = effective_cycle;
@@ -104,7 +112,7 @@ void Model::take(int64_t cycle, const std::array<uint16_t, kModelLanes>& raw_cod
     order_pending_ = false;
   }
   Word word;
-  for (int lane = 0; lane < kModelLanes; ++lane)
+  for (int lane = 0; lane < lanes_; ++lane)
     word.code[lane] = static_cast<uint16_t>(handled_code(raw_code[lane], (overrange >> lane) & 1));
   word.overrange = overrange;
   word.order = order_;
@@ -236,7 +244,7 @@ int Model::output(int64_t cycle, bool marker) {
     ++commits_;
   }
 
-  for (int slot = 0; slot < kModelLanes; ++slot) {
+  for (int slot = 0; slot < lanes_; ++slot) {
     const int lane = word.order[slot];
     out_slot_[slot] = tables_[out_map_[lane]][word.code[lane]];
     out_overrange_[slot] = (word.overrange >> lane) & 1;
@@ -339,7 +347,7 @@ bool Model::accumulate(uint64_t record_index, int record_log2, int target, uint1
   uint16_t state = seed;
   for (uint64_t n = 0; n < words; ++n) {
     const Word& word = history_[record_index + n];
-    const int reference = state & (kModelLanes - 1);
+    const int reference = state & (lanes_ - 1);
     const int target_code = word.code[target];
     const int reference_code = word.code[reference];
     ++stats_.eligible;
@@ -361,7 +369,7 @@ int Model::statistics() {
   uint64_t cumulative_r = 0;
   s.dist = 0;
   s.first_t = s.last_t = s.first_r = s.last_r = -1;
-  for (int k = 0; k < kEntries; ++k) {
+  for (int k = 0; k < codes_; ++k) {
     if (hist_t_[k]) {
       if (s.first_t < 0) s.first_t = k;
       s.last_t = k;
@@ -380,10 +388,10 @@ int Model::statistics() {
 
   // span without the tails of t counts at each end
   s.tail = std::max<uint64_t>(1, (total * limits_.tail) >> 16);
-  s.k_lo = kEntries;
+  s.k_lo = codes_;
   s.k_hi = -1;
   uint64_t below = 0;
-  for (int k = 0; k < kEntries; ++k) {
+  for (int k = 0; k < codes_; ++k) {
     if (below >= s.tail) {
       s.k_lo = k;
       break;
@@ -391,7 +399,7 @@ int Model::statistics() {
     below += hist_t_[k];
   }
   uint64_t through = 0;
-  for (int k = 0; k < kEntries; ++k) {
+  for (int k = 0; k < codes_; ++k) {
     through += hist_t_[k];
     if (total >= through && total - through >= s.tail) s.k_hi = k;
   }
@@ -421,7 +429,7 @@ int Model::build(int target) {
   std::array<uint64_t, kEntries> cumulative_r{};
   uint64_t sum_t = 0;
   uint64_t sum_r = 0;
-  for (int k = 0; k < kEntries; ++k) {
+  for (int k = 0; k < codes_; ++k) {
     sum_t += hist_t_[k];
     sum_r += hist_r_[k];
     cumulative_t[k] = sum_t;
@@ -432,11 +440,11 @@ int Model::build(int target) {
   for (int k = s.k_lo; k <= s.k_hi; ++k) {
     const uint64_t below_t = k > 0 ? cumulative_t[k - 1] : 0;
     const uint64_t centre = 2 * below_t + hist_t_[k];
-    while (j < kEntries - 1 && 2 * cumulative_r[j] <= centre) ++j;
+    while (j < codes_ - 1 && 2 * cumulative_r[j] <= centre) ++j;
     const uint64_t below_r = j > 0 ? cumulative_r[j - 1] : 0;
     const uint64_t num = centre - 2 * below_r;
     const uint32_t f = match_fraction(num, hist_r_[j]);
-    new_entry_[k] = curve_entry(curve_, curve_valid_, j, f);
+    new_entry_[k] = curve_entry(curve_, curve_valid_, j, f, codes_);
   }
 
   // carried-over entries
@@ -444,7 +452,7 @@ int Model::build(int target) {
   std::array<int64_t, kEntries> carried{};
   const int64_t shift_lo = int64_t{new_entry_[s.k_lo]} - current[s.k_lo];
   const int64_t shift_hi = int64_t{new_entry_[s.k_hi]} - current[s.k_hi];
-  for (int k = 0; k < kEntries; ++k) {
+  for (int k = 0; k < codes_; ++k) {
     if (k < s.k_lo)
       carried[k] = clamp64(current[k] + shift_lo, 0, kEntryMax);
     else if (k > s.k_hi)
@@ -456,7 +464,7 @@ int Model::build(int target) {
   // monotonic clamp and final checks
   bool non_monotonic = false;
   built_[0] = static_cast<int32_t>(carried[0]);
-  for (int k = 1; k < kEntries; ++k) {
+  for (int k = 1; k < codes_; ++k) {
     if (carried[k] >= built_[k - 1]) {
       built_[k] = static_cast<int32_t>(carried[k]);
     } else if (built_[k - 1] - carried[k] <= limits_.clamp) {
@@ -498,7 +506,7 @@ int Model::solve_loaded(int target) {
 // The build writes every word into the spare before it decides, so a refused build leaves its
 // entries in the spare, which becomes FREE.
 void Model::refuse_build() {
-  for (int code = 0; code < kEntries; ++code)
+  for (int code = 0; code < codes_; ++code)
     tables_[spare_][code] = static_cast<uint16_t>(built_[code]);
   spare_state_ = kSpareFree;
 }
@@ -517,7 +525,7 @@ void Model::calibration_reset() {
 }
 
 void Model::arm_build(int target, int policy) {
-  for (int code = 0; code < kEntries; ++code)
+  for (int code = 0; code < codes_; ++code)
     tables_[spare_][code] = static_cast<uint16_t>(built_[code]);
   armed_ = Armed();
   armed_.active = true;

@@ -8,6 +8,8 @@
 
 namespace ost {
 
+// Arrays are sized for production. A smaller build (Model::configure) uses their first lanes and
+// codes.
 constexpr int kModelLanes = 16;
 constexpr int kTables = kModelLanes + 1;
 constexpr int kEntries = 4096;
@@ -104,17 +106,23 @@ enum CommandKind {
 };
 
 uint16_t lfsr_next(uint16_t state);
-bool is_permutation(const std::array<uint8_t, kModelLanes>& order);
+bool is_permutation(const std::array<uint8_t, kModelLanes>& order, int lanes = kModelLanes);
 
 // f of one match from num and h_r(j), numerics section Matching
 uint32_t match_fraction(uint64_t num, uint64_t reference_bin);
 
 // n(k) from the matched bin and fraction, through the common curve
-int32_t curve_entry(const std::vector<int32_t>& curve, bool curve_valid, int j, uint32_t f);
+int32_t curve_entry(const std::vector<int32_t>& curve, bool curve_valid, int j, uint32_t f,
+                    int codes = kEntries);
 
 class Model {
  public:
   Model();
+
+  // sizes of the build under test, kept over resets
+  void configure(int lanes, int code_width);
+  int lanes() const { return lanes_; }
+  int codes() const { return codes_; }
 
   // block reset and init sweep
   void reset();
@@ -222,6 +230,8 @@ class Model {
   void select_word(int64_t cycle, uint64_t index, bool boundary);
   int arm(int kind, int lane, int policy, int64_t arm_cycle, uint32_t timeout);
 
+  int lanes_ = kModelLanes;
+  int codes_ = kEntries;
   std::array<std::array<uint16_t, kEntries>, kTables> tables_{};
   std::array<int, kModelLanes> map_{};
   int spare_ = kModelLanes;

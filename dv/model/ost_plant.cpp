@@ -35,6 +35,12 @@ double Random::gaussian() {
 
 Plant::Plant() { reset(1); }
 
+void Plant::configure(int lanes, int code_width) {
+  lanes_ = std::clamp(lanes, 2, kLanes);
+  codes_ = std::clamp(1 << code_width, 4, kCodes);
+  for (int lane = 0; lane < kLanes; ++lane) set_ideal(lane);
+}
+
 void Plant::reset(uint64_t seed) {
   random_.seed(seed);
   for (int lane = 0; lane < kLanes; ++lane) set_ideal(lane);
@@ -47,10 +53,10 @@ void Plant::reset(uint64_t seed) {
 
 void Plant::finish_levels(int lane, const std::vector<double>& inl) {
   SubAdc& adc = adc_[lane];
-  adc.level.assign(kCodes, 0.0);
+  adc.level.assign(codes_, 0.0);
   adc.inl_peak = 0.0;
   // keep every code at least 0.3 LSB wide so that steps never swallow a code
-  for (int k = 1; k < kCodes; ++k) {
+  for (int k = 1; k < codes_; ++k) {
     double level = k - 0.5 + inl[k];
     if (k > 1) level = std::max(level, adc.level[k - 1] + 0.3);
     adc.level[k] = level;
@@ -61,22 +67,22 @@ void Plant::finish_levels(int lane, const std::vector<double>& inl) {
 void Plant::set_ideal(int lane) {
   adc_[lane].offset = 0.0;
   adc_[lane].gain = 1.0;
-  finish_levels(lane, std::vector<double>(kCodes, 0.0));
+  finish_levels(lane, std::vector<double>(codes_, 0.0));
 }
 
 void Plant::set_random_inl(int lane, double peak_lsb, bool with_steps) {
-  std::vector<double> inl(kCodes, 0.0);
+  std::vector<double> inl(codes_, 0.0);
   const double bow = (2.0 * random_.uniform() - 1.0) * peak_lsb;
   const double second = (2.0 * random_.uniform() - 1.0) * peak_lsb * 0.3;
   std::array<int, 3> step_code{};
   std::array<double, 3> step_size{};
   const int steps = with_steps ? 3 : 0;
   for (int i = 0; i < steps; ++i) {
-    step_code[i] = 256 + static_cast<int>(random_.below(kCodes - 512));
+    step_code[i] = codes_ / 16 + static_cast<int>(random_.below(codes_ - codes_ / 8));
     step_size[i] = (2.0 * random_.uniform() - 1.0) * peak_lsb * 0.5;
   }
-  for (int k = 1; k < kCodes; ++k) {
-    const double x = static_cast<double>(k) / kCodes;
+  for (int k = 1; k < codes_; ++k) {
+    const double x = static_cast<double>(k) / codes_;
     double value = bow * std::sin(M_PI * x) + second * std::sin(2.0 * M_PI * x);
     for (int i = 0; i < steps; ++i)
       if (k >= step_code[i]) value += step_size[i];
@@ -87,7 +93,7 @@ void Plant::set_random_inl(int lane, double peak_lsb, bool with_steps) {
 
 // code never comes out: its upper level moves down onto its lower one
 void Plant::set_missing_code(int lane, int code) {
-  if (code < 1 || code >= kMaxCode) return;
+  if (code < 1 || code >= codes_ - 1) return;
   SubAdc& adc = adc_[lane];
   const double low = adc.level[code];
   adc.level[code + 1] = low;
@@ -95,15 +101,16 @@ void Plant::set_missing_code(int lane, int code) {
 
 void Plant::convert(int lane, double value, int& code, bool& overrange) {
   const SubAdc& adc = adc_[lane];
-  double x = (value - 2047.5) * adc.gain + 2047.5 + adc.offset;
+  const double middle = (codes_ - 1) / 2.0;
+  double x = (value - middle) * adc.gain + middle + adc.offset;
   if (noise_rms_ > 0.0) x += noise_rms_ * random_.gaussian();
-  overrange = x < -0.5 || x > kMaxCode + 0.5;
+  overrange = x < -0.5 || x > codes_ - 0.5;
   const auto first = adc.level.begin() + 1;
   code = static_cast<int>(std::upper_bound(first, adc.level.end(), x) - first);
 }
 
 double Plant::analog(int lane) {
-  const double t = static_cast<double>(word_ * kLanes + lane);
+  const double t = static_cast<double>(word_ * lanes_ + lane);
   switch (signal_.kind) {
     case kSignalUniform:
       return signal_.low + (signal_.high - signal_.low) * random_.uniform();
@@ -122,12 +129,12 @@ double Plant::analog(int lane) {
 }
 
 void Plant::step() {
-  for (int lane = 0; lane < kLanes; ++lane) {
+  for (int lane = 0; lane < lanes_; ++lane) {
     if (signal_.kind == kSignalConstant) {
       code_[lane] = signal_.constant;
       overrange_[lane] = false;
     } else if (signal_.kind == kSignalRawCodes) {
-      code_[lane] = static_cast<int>(random_.below(kCodes));
+      code_[lane] = static_cast<int>(random_.below(codes_));
       overrange_[lane] = random_.uniform() < signal_.overrange_probability;
     } else {
       int code = 0;

@@ -6,6 +6,8 @@
 
 namespace ost {
 
+// production sizes, the capacity of every array. A smaller build (Plant::configure) uses the first
+// lanes and codes.
 constexpr int kLanes = 16;
 constexpr int kCodes = 4096;
 constexpr int kMaxCode = kCodes - 1;
@@ -60,6 +62,7 @@ struct Signal {
 class Plant {
  public:
   Plant();
+  void configure(int lanes, int code_width);
   void reset(uint64_t seed);
 
   void set_ideal(int lane);
@@ -85,6 +88,8 @@ class Plant {
   void finish_levels(int lane, const std::vector<double>& inl);
 
   Random random_;
+  int lanes_ = kLanes;
+  int codes_ = kCodes;
   std::array<SubAdc, kLanes> adc_;
   Signal signal_;
   double noise_rms_ = 0.0;
