@@ -1,10 +1,13 @@
-# Top-level tests, with the bound checkers. Each line of dv/tests/list.txt is a run: its name, then its seed. The name is a test
-# of the testbench, or a test with a suffix after a dot (identity.2) for a further seed of that test.
+# Top-level tests, with the bound checkers. Each line of dv/tests/list.txt is a run: its name, its seed, and
+# optionally parameters of the testbench top (LANES=4 CODE_W=6). The name is a test of the testbench, or a test
+# with a suffix after a dot (identity.2) for a further seed of that test or another build of it.
 
 DV_BUILD ?= $(BUILD)/dv
 DV_FILE_LISTS := $(RTL_LIST) $(MACRO_LIST) dv/tb/tb.f
 DV_CPP := dv/model/ost_plant.cpp dv/model/ost_model.cpp dv/model/ost_dpi.cpp
-DV_RUNS := $(shell [ -f dv/tests/list.txt ] && sed -e 's/\#.*//' dv/tests/list.txt | awk 'NF {print $$1 ":" $$2}')
+DV_RUNS := $(shell [ -f dv/tests/list.txt ] && sed -e 's/\#.*//' dv/tests/list.txt | \
+  awk 'NF {params = ""; for (i = 3; i <= NF; i++) params = params (i > 3 ? "," : "") $$i; print $$1 ":" $$2 ":" params}')
+DV_COMMA := ,
 PYTHON ?= python3
 
 # Entries of the list that run a script instead of the testbench: the relative rounds on expected
@@ -22,11 +25,11 @@ $(addprefix test-,$(DV_SCRIPT_RUNS)): test-%: FORCE
 
 define dv_test_rule
 test-$(1): FORCE
-	$$(call sim_run,$$(DV_BUILD)/$(1),$$(DV_FILE_LISTS),$$(CHECKER_FILES) $$(DV_CPP),ost_tb,$(2),+test=$(firstword $(subst ., ,$(1))) +seed=$(2))
+	$$(call sim_run,$$(DV_BUILD)/$(1),$$(DV_FILE_LISTS),$$(CHECKER_FILES) $$(DV_CPP),ost_tb,$(2),+test=$(firstword $(subst ., ,$(1))) +seed=$(2),,$(subst $(DV_COMMA), ,$(3)))
 	@grep -q "^PASS test=" $$(DV_BUILD)/$(1)/sim.log
 endef
 
-$(foreach run,$(filter-out $(addsuffix :%,$(DV_SCRIPT_RUNS)),$(DV_RUNS)),$(eval $(call dv_test_rule,$(word 1,$(subst :, ,$(run))),$(word 2,$(subst :, ,$(run))))))
+$(foreach run,$(filter-out $(addsuffix :%,$(DV_SCRIPT_RUNS)),$(DV_RUNS)),$(eval $(call dv_test_rule,$(word 1,$(subst :, ,$(run))),$(word 2,$(subst :, ,$(run))),$(word 3,$(subst :, ,$(run))))))
 
 # the model's own hand-computed cases
 model-selftest: $(DV_BUILD)/model_selftest

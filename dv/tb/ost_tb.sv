@@ -1,9 +1,18 @@
 // verilator lint_off UNUSEDSIGNAL
 // Register reads return whole words and each test checks only the fields it is about.
-module ost_tb;
+module ost_tb #(
+    parameter int unsigned LANES  = ost_pkg::LANES,
+    parameter int unsigned CODE_W = ost_pkg::CODE_W
+);
   import ost_pkg::*;
   import ost_tb_pkg::*;
 
+  localparam int unsigned CODES = 1 << CODE_W;
+  localparam int unsigned TABLE_WORDS = CODES / 2;
+
+  // the init sweep and the histogram clear take one cycle a table word
+  localparam longint SWEEP_CYCLES = longint'(TABLE_WORDS);
+  localparam longint CLEAR_CYCLES = longint'(TABLE_WORDS);
   localparam int unsigned USER_W = 1 + GEN_W + LANES;
   localparam int unsigned MESSAGE_LIMIT = 24;
   localparam int unsigned APB_WAIT_LIMIT = 2200;
@@ -32,7 +41,10 @@ module ost_tb;
   logic cal_ack;
   logic irq;
 
-  ost_top u_dut (
+  ost_top #(
+      .LANES (LANES),
+      .CODE_W(CODE_W)
+  ) u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
       .adc_code     (adc_code),
@@ -302,7 +314,26 @@ module ost_tb;
     psel <= 1'b0;
     penable <= 1'b0;
     pwrite <= 1'b0;
+
+    // bounded window reads, a clear allowed for in the histogram bound
+    if (!write && address >= TABLE_WINDOW) window_wait_check(TABLE_READ_BOUND, "table", address);
+    else if (!write && address >= HIST_WINDOW)
+      window_wait_check(CLEAR_CYCLES + longint'(HIST_READ_BOUND), "histogram", address);
   endtask
+
+  // A window access met by the init sweep completes as if it had started in its last cycle.
+  function automatic void window_wait_check(input longint bound, input string window,
+                                            input logic [APB_ADDR_W-1:0] address);
+    longint start;
+    start = last_access_cycle - longint'(last_waits) - init_zero;
+    if (start < SWEEP_CYCLES) begin
+      if (last_access_cycle - init_zero > SWEEP_CYCLES + bound)
+        fail($sformatf("%s read of 0x%04h from init cycle %0d completed in init cycle %0d", window,
+                       address, start, last_access_cycle - init_zero));
+    end else if (longint'(last_waits) > bound) begin
+      fail($sformatf("%s read of 0x%04h took %0d wait states", window, address, last_waits));
+    end
+  endfunction
 
   task automatic reg_write_strobe(input logic [APB_ADDR_W-1:0] address,
                                   input logic [APB_DATA_W-1:0] data, input logic [3:0] strobe,
@@ -481,7 +512,7 @@ module ost_tb;
     bit error;
     reg_write(REG_HIST_SEL, select);
     for (int bin = first; bin <= last; bin++) begin
-      if (bin < 0 || bin > 4095) continue;
+      if (bin < 0 || bin >= int'(CODES)) continue;
       apb_transfer(1'b0, HIST_WINDOW + 16'(4 * bin), '0, 4'h0, 1'b0, data, error);
       if (error) fail($sformatf("histogram %0d bin %0d read gave pslverr", select, bin));
       if (last_waits > HIST_READ_BOUND)
@@ -691,10 +722,12 @@ module ost_tb;
   endtask
 
   `include "ost_tb_tests.svh"
+  `include "ost_tb_host_tests.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "identity";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    model_configure(LANES, CODE_W);
     plant_reset(seed);
     errors = 0;
     cycle = 0;

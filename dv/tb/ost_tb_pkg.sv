@@ -83,12 +83,15 @@ package ost_tb_pkg;
   localparam int KIND_REVERT = 4;
   localparam int KIND_CANCEL = 5;
 
-  localparam int unsigned TABLE_WORDS = 2048;
   localparam longint OUTPUT_LATENCY = 6;
-  localparam longint SWEEP_CYCLES = 2048;
-  localparam longint CLEAR_CYCLES = 2048;
   localparam int TABLE_READ_BOUND = 8;
   localparam int HIST_READ_BOUND = 24;
+
+  // sizes of the build under test
+  import "DPI-C" function void model_configure(
+    input int lanes,
+    input int code_width
+  );
 
   // plant
   import "DPI-C" function void plant_reset(input int seed);
