@@ -2262,6 +2262,7 @@ task automatic run_test();
     "init_commands": test_init_commands();
     "reset_outputs": test_reset_outputs();
     "commits_200": test_commits_200();
+    "identity_commits": test_identity_commits();
     default: fail($sformatf("unknown test %s", test_name));
   endcase
 endtask
