@@ -206,6 +206,7 @@ void model_set_counts(long long accepted, long long overrange) {
 }
 int model_solve_loaded(int target) { return model.solve_loaded(target); }
 void model_calibration_reset() { model.calibration_reset(); }
+void model_build_claim() { model.build_claim(); }
 int model_hist_bin(int select, int bin) { return static_cast<int>(model.hist_bin(select, bin)); }
 long long model_accepted() { return static_cast<long long>(model.stats().accepted); }
 long long model_eligible() { return static_cast<long long>(model.stats().eligible); }

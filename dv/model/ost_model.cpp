@@ -88,6 +88,9 @@ void Model::reset() {
   history_.clear();
   queue_.clear();
   limits_ = Limits();
+  hist_t_.fill(0);
+  hist_r_.fill(0);
+  stats_ = Stats();
   curve_valid_ = false;
   curve_.assign(kEntries, 0);
 }

@@ -173,6 +173,7 @@ class Model {
   int command_revert(int policy, int64_t arm_cycle, uint32_t timeout);
   int command_cancel();
   bool host_write(int table, int word, uint32_t data);
+  void build_claim() { spare_state_ = kSpareBuild; }
   void calibration_reset();
 
   // calibration

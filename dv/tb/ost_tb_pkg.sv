@@ -243,6 +243,7 @@ package ost_tb_pkg;
   );
   import "DPI-C" function int model_solve_loaded(input int target);
   import "DPI-C" function void model_calibration_reset();
+  import "DPI-C" function void model_build_claim();
   import "DPI-C" function int model_hist_bin(
     input int select,
     input int bin

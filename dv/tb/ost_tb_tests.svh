@@ -2263,6 +2263,8 @@ task automatic run_test();
     "reset_outputs": test_reset_outputs();
     "commits_200": test_commits_200();
     "identity_commits": test_identity_commits();
+    "reset_phases": test_reset_phases();
+    "reset_first_access": test_reset_first_access();
     default: fail($sformatf("unknown test %s", test_name));
   endcase
 endtask
