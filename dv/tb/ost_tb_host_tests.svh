@@ -620,3 +620,126 @@ task automatic test_reset_first_access();
   end
   wait_cycles(200);
 endtask
+
+// A full-strobe write of a random word into the spare, allowed or refused as the model decides,
+// then the word read back: the new data where allowed, the model's content where refused.
+task automatic spare_write(input string state_name);
+  int spare;
+  int word;
+  logic [31:0] data;
+  bit allowed;
+  spare = model_spare();
+  word = setup_draw(TABLE_WORDS);
+  data = {16'(setup_draw(65536)), 16'(setup_draw(65536))};
+  reg_write(REG_TABLE_SEL, spare);
+  allowed = model_host_write(spare, word, int'(data)) != 0;
+  reg_write_strobe(TABLE_WINDOW + 16'(4 * word), data, 4'hF, !allowed);
+  reg_check(TABLE_WINDOW + 16'(4 * word), model_table_word(spare, word), '1, $sformatf(
+            "spare word %0d after a write in %s", word, state_name));
+  reg_check(REG_STATUS, {17'd0, 3'(model_spare_state()), 12'd0}, 32'h0000_7000, $sformatf(
+            "STATUS.SPARE_STATE after a write in %s", state_name));
+  note($sformatf("spare write in %s: %s", state_name, allowed ? "taken" : "refused"));
+endtask
+
+// host writes to the spare in every spare state, and reads of it while the build writes it
+task automatic test_spare_access();
+  int lane;
+  int other;
+  int lfsr_seed;
+  int result;
+  int commits;
+  int spare;
+  int word;
+  int old_words;
+  int new_words;
+  logic [31:0] previous[];
+  logic [31:0] data;
+  logic [31:0] status;
+  bit error;
+  longint command_cycle;
+  inl_plant(2000, 1'b0, 300);
+  plant_uniform(1_000_000, 1_500_000);
+  valid_percent = 95;
+  wait_init_done();
+  lane = setup_draw(LANES);
+  other = (lane + 1 + setup_draw(LANES - 1)) % LANES;
+  set_policy(1, 0);
+
+  // FREE, with a partial strobe and to a live table first, then HOST
+  reg_write(REG_TABLE_SEL, model_spare());
+  reg_write_strobe(TABLE_WINDOW + 16'(4 * setup_draw(TABLE_WORDS)), 32'h5555_AAAA,
+                   4'(1 + setup_draw(14)), 1'b1);
+  reg_write(REG_TABLE_SEL, model_map(lane));
+  reg_write_strobe(TABLE_WINDOW + 16'(4 * setup_draw(TABLE_WORDS)), 32'h5555_AAAA, 4'hF, 1'b1);
+  check_table(model_map(lane), 8);
+  check_table(model_spare(), 8);
+  spare_write("FREE");
+  spare_write("HOST");
+
+  // ARMED by a host commit, then HOST again after the cancel
+  host_load(1'b1, 1'b0);
+  host_command(KIND_COMMIT, other);
+  spare_write("ARMED, host commit");
+  host_command(KIND_CANCEL, 0);
+  commits = model_commits();
+  set_policy(0, 0);
+  host_command(KIND_COMMIT, other);
+  await_commit(commits, 40, "factory load");
+
+  // ARMED by a revert, then PREVIOUS after the cancel, and HOST from PREVIOUS
+  set_policy(1, 0);
+  host_command(KIND_REVERT, 0);
+  spare_write("ARMED, revert");
+  host_command(KIND_CANCEL, 0);
+  spare_write("PREVIOUS");
+  host_command(KIND_REVERT, 0);
+  host_command(KIND_RELEASE, 0);
+
+  // BUILD: every spare read is the old word or the built one, and writes are refused
+  spare = model_spare();
+  previous = new[TABLE_WORDS];
+  foreach (previous[m]) previous[m] = model_table_word(spare, m);
+  lfsr_seed = random_seed();
+  commits = model_commits();
+  start_calibration(lane, 15, lfsr_seed, 1);
+  predict_calibration(lane, 15, lfsr_seed, result);
+  if (result != int'(RESULT_OK)) fail($sformatf("the model refused the calibration with %0d", result));
+  poll_state(SEQ_SOLVE, status);
+  if (status[3:0] != SEQ_SOLVE) fail("solve not seen");
+  reg_write(REG_TABLE_SEL, spare);
+  reg_check(REG_STATUS, {11'd0, 5'(spare), 1'b0, 3'(SPARE_BUILD), 12'd0}, 32'h001F_7000,
+            "STATUS spare in BUILD");
+  old_words = 0;
+  new_words = 0;
+  do begin
+    word = setup_draw(TABLE_WORDS);
+    apb_transfer(1'b0, TABLE_WINDOW + 16'(4 * word), '0, 4'h0, 1'b0, data, error);
+    if (error) fail("spare read during the build gave pslverr");
+    if (data === previous[word] && data !== 32'(model_table_word(spare, word))) old_words++;
+    else if (data === 32'(model_table_word(spare, word))) new_words++;
+    else
+      fail($sformatf("spare word %0d during the build: 0x%08h, neither 0x%08h nor 0x%08h", word,
+                     data, previous[word], model_table_word(spare, word)));
+    if (setup_draw(16) == 0) begin
+      reg_write_strobe(TABLE_WINDOW + 16'(4 * word), 32'h0BAD_0BAD, 4'hF, 1'b1);
+      command(1 << CMD_CLAIM, 1, command_cycle);
+    end
+    reg_read(REG_STATUS, status);
+  end while (status[3:0] == SEQ_SOLVE);
+  note($sformatf("spare reads during the build: %0d old words, %0d built", old_words, new_words));
+  if (old_words == 0 || new_words == 0) note("the reads did not see both contents");
+
+  // ARMED by the scheduler, READY after the cancel, then FREE
+  poll_state(SEQ_WAIT_COMMIT, status);
+  spare_write("ARMED, build result");
+  check_table(spare, 1);
+  host_command(KIND_CANCEL, 0);
+  spare_write("READY");
+  command(1 << CMD_CLAIM, 1, command_cycle);
+  check_table(spare, 1);
+  check_calibration(lane, int'(RESULT_CANCELLED), commits);
+  host_command(KIND_DISCARD, 0);
+  spare_write("FREE after DISCARD");
+  check_map();
+  for (int other_lane = 0; other_lane < LANES; other_lane++) check_table(model_map(other_lane), 32);
+endtask

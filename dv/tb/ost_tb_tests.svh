@@ -880,47 +880,6 @@ task automatic test_overrange_cal();
   wait_cycles(500);
 endtask
 
-// host access to the spare while the build owns it
-task automatic test_spare_access();
-  int lane;
-  int lfsr_seed;
-  int result;
-  int commits;
-  int spare;
-  int word;
-  logic [31:0] data;
-  logic [31:0] status;
-  bit error;
-  longint command_cycle;
-  inl_plant(2000, 1'b0, 300);
-  plant_uniform(1_000_000, 1_500_000);
-  valid_percent = 95;
-  wait_init_done();
-  lane = setup_draw(LANES);
-  lfsr_seed = random_seed();
-  commits = model_commits();
-  spare = model_spare();
-  start_calibration(lane, 15, lfsr_seed, 0);
-  predict_calibration(lane, 15, lfsr_seed, result);
-  poll_state(SEQ_SOLVE, status);
-  if (status[3:0] != SEQ_SOLVE) fail("solve not seen");
-  reg_write(REG_TABLE_SEL, spare);
-  reg_check(REG_STATUS, {11'd0, 5'(spare), 1'b0, 3'(SPARE_BUILD), 12'd0}, 32'h001F_7000,
-            "STATUS spare in BUILD");
-  for (int i = 0; i < 8; i++) begin
-    word = setup_draw(TABLE_WORDS);
-    apb_transfer(1'b0, TABLE_WINDOW + 16'(4 * word), '0, 4'h0, 1'b0, data, error);
-    if (error || last_waits > TABLE_READ_BOUND)
-      fail($sformatf("spare read during the build: %0d wait states, pslverr %0d", last_waits, error
-           ));
-  end
-  reg_write_strobe(TABLE_WINDOW + 16'(4 * setup_draw(TABLE_WORDS)), 32'h0, 4'hF, 1'b1);
-  command(1 << CMD_CLAIM, 1, command_cycle);
-  command(1 << CMD_RELEASE, 1, command_cycle);
-  check_calibration(lane, result, commits);
-  if (result == int'(RESULT_OK)) check_table(model_spare(), 1);
-endtask
-
 // one round over the sub-ADCs on uniform broadband input, with sine captures of 4,096 words before and
 // after it for the spur measurement (+capture=PREFIX). The round's size comes from +lanes=N (16)
 // and +record_log2=L (12); the spur target of the requirements needs a full round at about L = 24.
