@@ -31,7 +31,12 @@ Checkers            One per unit, bound to it: handshakes held until done, bound
 =================== ==========================================================================
 
 The testbench runs in the simulator and in Verilator. Every run of ``make test`` starts the design
-from a random two-state value, with assertions on.
+from a random two-state value, with assertions on. The testbench, the plant and the model follow the
+top's ``LANES`` and ``CODE_W``, and a line of the test list can set them, so that a test also runs on
+the small build (4 lanes, 6-bit codes, 5 tables). The init sweep and the histogram clear then take
+one cycle a table word. Every window read is held to its bound: 8 cycles for a table, 2,072 for a
+histogram, and the end of the init sweep plus the bound when it meets the sweep. Tests that know no
+clear is running hold histogram reads to 24 cycles.
 
 Top-level tests
 ===============
@@ -55,8 +60,19 @@ seams                  A sub-ADC 2 LSB off the others on a partial span is accep
 clear_timing           Reset to first output and the 2,048-cycle histogram clear
 reset_mid_traffic      rst_n alone in mid-traffic and in calibrations, then a register and a window
                        access in init cycle 0
+reset_phases           rst_n and the calibration reset, each alone, in CLEAR, ACCUMULATE, STATS,
+                       at five cycles around the build's claim, in SOLVE, in WAIT_COMMIT at both
+                       policies and from one cycle before the commit word to two after its
+                       selection. Each is followed in its first cycle by a register read, a table
+                       or histogram read, a command or a spare write, and checked for the result,
+                       the spare's classification, the map, the tables and the histograms
+reset_first_access     rst_n of 1 to 4 cycles in mid-traffic, then each access kind with its access
+                       phase in init cycle 0 and in init cycle 1
 reset_outputs          Outputs low and no APB transfer from the first cycle of rst_n
 host_commit            Host load of the spare, immediate and boundary commits, revert, cancel
+identity_commits       Identity tables at the build's size, factory loads committed at every commit
+                       mode, reverts to the previous generation and back, a new order. Runs on the
+                       production and the small build
 refusals               Every refusal of the statistics pass and the build, each leaving the map
                        and tables unchanged bit for bit
 round, continuous      A round over four sub-ADCs, continuous rounds stopped with STOP
@@ -77,7 +93,8 @@ commits_200            At least 200 commits a seed (host loads, reverts, cancels
                        exercised while absolute mode is not built.
 apb_errors             PSLVERR cases, byte strobes, reset values, the interrupt pin
 overrange_cal          Overrange handling mode 1 in a clipping record
-spare_access           Host access to the spare while the build owns it
+spare_access           Host writes to the spare in every spare state (PSLVERR and no change where
+                       refused), and spare reads during a build, each the old word or the built one
 spurs                  A round with sine captures before and after, for the spur measurement
 plan_spur              One round on exact histograms with INL scaled by sin(2 pi i/16): the spur
                        falls 41 dB with the raw reference and 14 dB with a corrected one
