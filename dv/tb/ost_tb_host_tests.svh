@@ -602,13 +602,76 @@ task automatic test_reset_phases();
   wait_cycles(200);
 endtask
 
+// A window read left waiting for some cycles, then met by rst_n of 1 to 4 cycles, which abandons it.
+// The master drops it after the first cycle of rst_n and starts it again after the reset.
+task automatic abandoned_read(input logic [15:0] address, input int wait_before,
+                              input logic [31:0] expected, input string name);
+  logic [31:0] data;
+  bit error;
+  int cycles;
+  longint done;
+  cycles = 1 + setup_draw(4);
+  @(posedge clk);
+  psel <= 1'b1;
+  penable <= 1'b0;
+  pwrite <= 1'b0;
+  paddr <= address;
+  pstrb <= 4'h0;
+  @(posedge clk);
+  penable <= 1'b1;
+  repeat (wait_before) begin
+    @(posedge clk);
+    if (pready) fail($sformatf("%s: completed before rst_n, the test expected it to wait", name));
+  end
+  note($sformatf("%s: rst_n low for %0d cycles from cycle %0d, %0d cycles into the access phase",
+                 name, cycles, cycle + 1, wait_before));
+  rst_n <= 1'b0;
+  @(posedge clk);
+  psel <= 1'b0;
+  penable <= 1'b0;
+  repeat (cycles - 1) @(posedge clk);
+  rst_n <= 1'b1;
+  init_zero = cycle + 1;
+  commit_policy = 0;
+  boundary_timeout = 0;
+  apb_transfer(1'b0, address, '0, 4'h0, 1'b1, data, error);
+  done = last_access_cycle - init_zero;
+  if (error || data !== expected)
+    fail($sformatf("%s restarted after rst_n: 0x%08h, pslverr %0d, expected 0x%08h", name, data,
+                   error, expected));
+  if (done < SWEEP_CYCLES) fail($sformatf("%s restarted: completed in init cycle %0d", name, done));
+  wait_init_done();
+  check_map();
+endtask
+
 // rst_n of 1 to 4 cycles in mid-traffic, each access kind with its access phase in init cycle 0
-// and in init cycle 1
+// and in init cycle 1, and window reads abandoned by rst_n
 task automatic test_reset_first_access();
+  int word;
+  int bin;
+  logic [31:0] status;
   plant_raw_codes(20_000);
   quiet_traffic();
+  check_first_reset_cycle = 1'b1;
   foreach (first_kind_counts[i]) first_kind_counts[i] = 0;
   wait_init_done();
+
+  // a table read waiting in the sweep, and a histogram read waiting for a clear
+  block_reset(1 + setup_draw(4));
+  wait_cycles(20 + setup_draw(500));
+  word = setup_draw(TABLE_WORDS);
+  abandoned_read(TABLE_WINDOW + 16'(4 * word), 10 + setup_draw(int'(SWEEP_CYCLES) / 2),
+                 {16'(32 * word + 16), 16'(32 * word)}, "table read in the sweep");
+  wait_cycles(300);
+  plant_uniform(1_000_000, 1_300_000);
+  bin = 1000 + setup_draw(300);
+  start_calibration(setup_draw(LANES), 10, random_seed(), 0);
+  reg_write(REG_HIST_SEL, setup_draw(2));
+  abandoned_read(HIST_WINDOW + 16'(4 * bin), 10 + setup_draw(int'(CLEAR_CYCLES) / 2), 0,
+                 "histogram read in a clear");
+  reg_read(REG_STATUS, status);
+  if (status[STATUS_BUSY]) fail("a calibration runs after rst_n");
+  plant_raw_codes(20_000);
   for (int kind = 0; kind < FIRST_KINDS; kind++) begin
     for (int early = 1; early >= 0; early--) begin
       wait_cycles(100 + setup_draw(400));
