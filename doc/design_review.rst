@@ -17,10 +17,13 @@ First review
    entry(3801) = 3801 and is refused as NON_MONOTONIC every round.           span edge. The scale question is settled by
                                                                              the common curve (second review, case 1).
 2  A host write to a READY or ARMED spare mixed a factory load into High     Host writes and claims only in FREE, PREVIOUS    Tables unit bench, host writes in every
-   a build result that was then committed.                                   and HOST, PSLVERR otherwise.                     spare state
+   a build result that was then committed.                                   and HOST, PSLVERR otherwise.                     spare state. Top-level ``spare_access``
 3  A host read of the spare in the cycle of a build write dropped   Medium   Writes first, then reads round-robin, bounded    Tables unit bench, reads during writes and
    one of them. A window access in the first cycle after rst_n met           wait. Window accesses wait for the init sweep.   in the first cycle after rst_n. Top-level
-   the init sweep.                                                                                                            test ``reset_mid_traffic``
+   the init sweep.                                                                                                            ``reset_mid_traffic``, ``reset_phases``,
+                                                                                                                              ``reset_first_access`` (fails, see
+                                                                                                                              *Known issues*), spare reads in
+                                                                                                                              ``spare_access``
 4  A small unlocked sine was refused as TONE_LOCKED.                Medium   AMPLITUDE_LOW comes first and is measured on     None yet (absolute mode not built)
                                                                              the reference width.
 5  Counts overflowed at the longest record (2^32 words read as 0,   High     33-bit counters and sums, 34-bit centres,        Solve unit bench at L = 32 and the widest
