@@ -316,7 +316,8 @@ module ost_tb #(
     pwrite <= 1'b0;
 
     // bounded window reads, a clear allowed for in the histogram bound
-    if (!write && address >= TABLE_WINDOW) window_wait_check(TABLE_READ_BOUND, "table", address);
+    if (!write && address >= TABLE_WINDOW)
+      window_wait_check(longint'(TABLE_READ_BOUND), "table", address);
     else if (!write && address >= HIST_WINDOW)
       window_wait_check(CLEAR_CYCLES + longint'(HIST_READ_BOUND), "histogram", address);
   endtask
@@ -328,8 +329,13 @@ module ost_tb #(
     start = last_access_cycle - longint'(last_waits) - init_zero;
     if (start < SWEEP_CYCLES) begin
       if (last_access_cycle - init_zero > SWEEP_CYCLES + bound)
-        fail($sformatf("%s read of 0x%04h from init cycle %0d completed in init cycle %0d", window,
-                       address, start, last_access_cycle - init_zero));
+        fail($sformatf(
+             "%s read of 0x%04h from init cycle %0d completed in init cycle %0d",
+             window,
+             address,
+             start,
+             last_access_cycle - init_zero
+             ));
     end else if (longint'(last_waits) > bound) begin
       fail($sformatf("%s read of 0x%04h took %0d wait states", window, address, last_waits));
     end

@@ -45,8 +45,11 @@ task automatic test_identity_commits();
             "STATUS in the sweep");
   wait_init_done();
   if (first_output_cycle != SWEEP_CYCLES + OUTPUT_LATENCY)
-    fail($sformatf("first output in init cycle %0d, expected %0d", first_output_cycle,
-                   SWEEP_CYCLES + OUTPUT_LATENCY));
+    fail($sformatf(
+         "first output in init cycle %0d, expected %0d",
+         first_output_cycle,
+         SWEEP_CYCLES + OUTPUT_LATENCY
+         ));
   check_map();
   for (int table_index = 0; table_index <= int'(LANES); table_index++)
     check_table(table_index, stride);
@@ -56,7 +59,8 @@ task automatic test_identity_commits();
   reg_write_strobe(TABLE_WINDOW + 16'(4 * setup_draw(TABLE_WORDS)), 32'h1234_5678, 4'hF, 1'b1);
   reg_write(REG_TABLE_SEL, model_spare());
   reg_write_strobe(TABLE_WINDOW + 16'(4 * setup_draw(TABLE_WORDS)), 32'h1234_5678, 4'h7, 1'b1);
-  reg_check(REG_STATUS, {17'd0, 3'(SPARE_FREE), 12'd0}, 32'h0000_7000, "STATUS after refused writes");
+  reg_check(REG_STATUS, {17'd0, 3'(SPARE_FREE), 12'd0}, 32'h0000_7000,
+            "STATUS after refused writes");
 
   // factory loads at every commit mode, each followed by a revert and a revert of the revert
   for (int mode = 0; mode < MODES; mode++) begin
@@ -178,9 +182,9 @@ task automatic profile_phases(input longint last_cycle);
   longint stats_first;
   longint build_first;
   longint wait_first;
-  stats_first = -1;
-  build_first = -1;
-  wait_first = -1;
+  stats_first  = -1;
+  build_first  = -1;
+  wait_first   = -1;
   claim_before = -1;
   @(posedge clk);
   do begin
@@ -192,18 +196,26 @@ task automatic profile_phases(input longint last_cycle);
     if (status[3:0] == SEQ_WAIT_COMMIT) wait_first = sample;
   end while (wait_first < 0 && sample < 40_000 && status[STATUS_BUSY]);
   if (stats_first < 0 || build_first < 0 || wait_first < 0) begin
-    fail($sformatf("phases not seen: STATS %0d, spare BUILD %0d, WAIT_COMMIT %0d", stats_first,
-                   build_first, wait_first));
+    fail($sformatf(
+         "phases not seen: STATS %0d, spare BUILD %0d, WAIT_COMMIT %0d",
+         stats_first,
+         build_first,
+         wait_first
+         ));
     stats_first = 4;
     build_first = 3000;
-    wait_first = 6000;
+    wait_first  = 6000;
   end
   stats_offset = stats_first + (build_first - stats_first) / 2;
   solve_offset = build_first + (wait_first - build_first) / 2;
   claim_after  = build_first;
   note($sformatf(
-       "after the record's last word: STATS seen at %0d, claim between %0d and %0d, WAIT_COMMIT at %0d",
-       stats_first, claim_before, build_first, wait_first));
+       "from the record's last word: STATS at %0d, claim after %0d by %0d, WAIT_COMMIT at %0d",
+       stats_first,
+       claim_before,
+       build_first,
+       wait_first
+       ));
 endtask
 
 // an APB transfer whose command cycle, for a write, or setup phase plus 2, for a read, is target
@@ -214,7 +226,8 @@ task automatic transfer_at(input longint target, input bit write, input logic [1
   do @(posedge clk); while (cycle + 3 < target);
   apb_transfer(write, address, data, 4'hF, 1'b1, read_data, error);
   if (last_access_cycle + 1 != target)
-    fail($sformatf("transfer completed in cycle %0d, meant for %0d", last_access_cycle, target - 1));
+    fail($sformatf("transfer completed in cycle %0d, meant for %0d", last_access_cycle, target - 1
+         ));
 endtask
 
 // The access made in the first cycle after a calibration reset whose command cycle was the last
@@ -232,25 +245,35 @@ task automatic first_access_after_cal_reset(input int kind, input int phase, inp
     FIRST_REGISTER: begin
       apb_transfer(1'b0, REG_LFSR_SEED, '0, 4'h0, 1'b1, data, error);
       if (error || last_waits != 0)
-        fail($sformatf("LFSR_SEED read after the reset: %0d waits, pslverr %0d", last_waits, error));
+        fail($sformatf("LFSR_SEED read after the reset: %0d waits, pslverr %0d", last_waits, error
+             ));
       reg_check(REG_STATUS, 32'h0, 32'h8000_000F, "STATUS after the calibration reset");
     end
     FIRST_TABLE: begin
       apb_transfer(1'b0, TABLE_WINDOW + 16'(4 * word), '0, 4'h0, 1'b1, data, error);
       if (error || data !== 32'(model_table_word(table_index, word)))
-        fail($sformatf("table %0d word %0d after the reset: 0x%08h, pslverr %0d, expected 0x%08h",
-                       table_index, word, data, error, model_table_word(table_index, word)));
+        fail($sformatf(
+             "table %0d word %0d after the reset: 0x%08h, pslverr %0d, expected 0x%08h",
+             table_index,
+             word,
+             data,
+             error,
+             model_table_word(
+                 table_index, word
+             )
+             ));
     end
     FIRST_HIST: begin
       apb_transfer(1'b0, HIST_WINDOW + 16'(4 * bin), '0, 4'h0, 1'b1, data, error);
       if (error) fail("histogram read after the reset gave pslverr");
-      if (phase != PHASE_CLEAR && phase != PHASE_ACCUMULATE && longint'(last_waits) > HIST_READ_BOUND)
+      if (phase > PHASE_ACCUMULATE && last_waits > HIST_READ_BOUND)
         fail($sformatf("histogram read after the reset took %0d wait states", last_waits));
       if (phase == PHASE_CLEAR && data !== 32'd0)
         fail($sformatf("histogram bin %0d read %0d across the clear", bin, data));
       if (phase > PHASE_ACCUMULATE && data !== 32'(model_hist_bin(0, bin)))
-        fail($sformatf("target bin %0d after the reset: %0d, expected %0d", bin, data,
-                       model_hist_bin(0, bin)));
+        fail($sformatf(
+             "target bin %0d after the reset: %0d, expected %0d", bin, data, model_hist_bin(0, bin)
+             ));
       hist_value = data;
     end
     FIRST_COMMAND: begin
@@ -261,7 +284,8 @@ task automatic first_access_after_cal_reset(input int kind, input int phase, inp
       reg_read(REG_CMD_STATUS, value);
       expected = model_command_result();
       if (int'(value[3:0]) != expected)
-        fail($sformatf("RELEASE after the reset: CMD_STATUS 0x%03h, expected %0d", value, expected));
+        fail($sformatf("RELEASE after the reset: CMD_STATUS 0x%03h, expected %0d", value, expected
+             ));
     end
     default: begin
       value = {16'(32 * word + 16), 16'(32 * word)};
@@ -269,8 +293,11 @@ task automatic first_access_after_cal_reset(input int kind, input int phase, inp
       @(negedge clk);
       expected = model_host_write(table_index, word, int'(value));
       if (error != (expected == 0))
-        fail($sformatf("spare write after the reset: pslverr %0d, the model %s it", error,
-                       expected != 0 ? "takes" : "refuses"));
+        fail($sformatf(
+             "spare write after the reset: pslverr %0d, the model %s it",
+             error,
+             expected != 0 ? "takes" : "refuses"
+             ));
     end
   endcase
 endtask
@@ -321,8 +348,8 @@ task automatic first_access_after_block_reset(input int kind, input bit early, i
   case (kind)
     FIRST_REGISTER: begin
       if (last_waits != 0 || error || data !== 32'd0)
-        fail($sformatf("GENERATION after rst_n: 0x%08h, %0d waits, pslverr %0d", data, last_waits,
-                       error));
+        fail($sformatf(
+             "GENERATION after rst_n: 0x%08h, %0d waits, pslverr %0d", data, last_waits, error));
     end
     FIRST_TABLE: begin
       if (error || data !== {16'(32 * word + 16), 16'(32 * word)})
@@ -338,8 +365,12 @@ task automatic first_access_after_block_reset(input int kind, input bit early, i
     end
     FIRST_COMMAND: begin
       if (last_waits != 0 || error)
-        fail($sformatf("command from init cycle %0d: %0d wait states, pslverr %0d", early ? 0 : 1,
-                       last_waits, error));
+        fail($sformatf(
+             "command from init cycle %0d: %0d wait states, pslverr %0d",
+             early ? 0 : 1,
+             last_waits,
+             error
+             ));
       reg_check(REG_CMD_STATUS, 32'h102, 32'h10F, "CMD_STATUS after CLAIM in the sweep");
     end
     default: begin
@@ -373,8 +404,12 @@ task automatic block_reset_access(input int cycles, input int kind, input bit ea
   valid_percent = 100;
   first_access_after_block_reset(kind, early, word, bin);
   first_kind_counts[kind]++;
-  note($sformatf("%s: access phase from init cycle %0d, completed in init cycle %0d", name,
-                 early ? 0 : 1, last_access_cycle - init_zero));
+  note($sformatf(
+       "%s: access phase from init cycle %0d, completed in init cycle %0d",
+       name,
+       early ? 0 : 1,
+       last_access_cycle - init_zero
+       ));
   wait_init_done();
   wait_cycles(20);
   if (first_output_cycle != SWEEP_CYCLES + OUTPUT_LATENCY)
@@ -414,8 +449,17 @@ task automatic reset_case(input bit block, input int phase, input longint offset
   bit spare_known;
   int expected_result;
   string name;
-  name = $sformatf("%s in %s (%0d), then %s", block ? "rst_n" : "calibration reset",
-                   phase_name(phase), offset, first_name(kind));
+  name = $sformatf(
+      "%s in %s (%0d), then %s",
+      block ? "rst_n" : "calibration reset",
+      phase_name(
+          phase
+      ),
+      offset,
+      first_name(
+          kind
+      )
+  );
   lane = setup_draw(LANES);
   spare_to_previous(lane);
   policy = phase == PHASE_WAIT_IMMEDIATE ? 0 : 1;
@@ -498,14 +542,14 @@ task automatic reset_case(input bit block, input int phase, input longint offset
       model_build_claim();
       model_calibration_reset();
       spare_known = 1'b0;
-    end else if (status[14:12] != model_spare_state()) begin
-      fail($sformatf("%s: SPARE_STATE %0d, expected %0d", name, status[14:12],
-                     model_spare_state()));
+    end else if (int'(status[14:12]) != model_spare_state()) begin
+      fail($sformatf("%s: SPARE_STATE %0d, expected %0d", name, status[14:12], model_spare_state()
+           ));
     end
   end
 
   // outcome
-  valid_percent = 100;
+  valid_percent   = 100;
   expected_result = survives ? int'(RESULT_OK) : int'(RESULT_RESET_ABORT);
   wait_idle(status);
   wait_cycles(4 * int'(OUTPUT_LATENCY));
@@ -558,13 +602,14 @@ task automatic test_reset_phases();
   spare_to_previous(lane);
   set_policy(1, 0);
   lfsr_seed = random_seed();
-  commits = model_commits();
+  commits   = model_commits();
   start_calibration(lane, PHASE_RECORD_LOG2, lfsr_seed, 1);
   poll_state(SEQ_ACCUMULATE, status);
   read_wide(REG_RECORD_INDEX_LO, record_index);
   await_record_end(record_index, last_cycle);
   result = model_calibrate(record_index, PHASE_RECORD_LOG2, lane, lfsr_seed, 1);
-  if (result != int'(RESULT_OK)) fail($sformatf("the model refused the calibration with %0d", result));
+  if (result != int'(RESULT_OK))
+    fail($sformatf("the model refused the calibration with %0d", result));
   profile_phases(last_cycle);
   model_arm_build(lane, 1);
   boundary_permille = 5;
@@ -598,12 +643,13 @@ task automatic test_reset_phases();
   spare_to_previous(lane);
   set_policy(0, 0);
   calibrate_lane(lane, PHASE_RECORD_LOG2, random_seed(), result);
-  if (result != int'(RESULT_OK)) fail($sformatf("the model refused the last calibration with %0d", result));
+  if (result != int'(RESULT_OK))
+    fail($sformatf("the model refused the last calibration with %0d", result));
   wait_cycles(200);
 endtask
 
-// A window read left waiting for some cycles, then met by rst_n of 1 to 4 cycles, which abandons it.
-// The master drops it after the first cycle of rst_n and starts it again after the reset.
+// A window read left waiting for some cycles, then met by rst_n of 1 to 4 cycles, which abandons
+// it. The master drops it after the first cycle of rst_n and starts it again after the reset.
 task automatic abandoned_read(input logic [15:0] address, input int wait_before,
                               input logic [31:0] expected, input string name);
   logic [31:0] data;
@@ -623,8 +669,13 @@ task automatic abandoned_read(input logic [15:0] address, input int wait_before,
     @(posedge clk);
     if (pready) fail($sformatf("%s: completed before rst_n, the test expected it to wait", name));
   end
-  note($sformatf("%s: rst_n low for %0d cycles from cycle %0d, %0d cycles into the access phase",
-                 name, cycles, cycle + 1, wait_before));
+  note($sformatf(
+       "%s: rst_n low for %0d cycles from cycle %0d, %0d cycles into the access phase",
+       name,
+       cycles,
+       cycle + 1,
+       wait_before
+       ));
   rst_n <= 1'b0;
   @(posedge clk);
   psel <= 1'b0;
@@ -637,8 +688,13 @@ task automatic abandoned_read(input logic [15:0] address, input int wait_before,
   apb_transfer(1'b0, address, '0, 4'h0, 1'b1, data, error);
   done = last_access_cycle - init_zero;
   if (error || data !== expected)
-    fail($sformatf("%s restarted after rst_n: 0x%08h, pslverr %0d, expected 0x%08h", name, data,
-                   error, expected));
+    fail($sformatf(
+         "%s restarted after rst_n: 0x%08h, pslverr %0d, expected 0x%08h",
+         name,
+         data,
+         error,
+         expected
+         ));
   if (done < SWEEP_CYCLES) fail($sformatf("%s restarted: completed in init cycle %0d", name, done));
   wait_init_done();
   check_map();
@@ -660,8 +716,8 @@ task automatic test_reset_first_access();
   block_reset(1 + setup_draw(4));
   wait_cycles(20 + setup_draw(500));
   word = setup_draw(TABLE_WORDS);
-  abandoned_read(TABLE_WINDOW + 16'(4 * word), 10 + setup_draw(int'(SWEEP_CYCLES) / 2),
-                 {16'(32 * word + 16), 16'(32 * word)}, "table read in the sweep");
+  abandoned_read(TABLE_WINDOW + 16'(4 * word), 10 + setup_draw(int'(SWEEP_CYCLES) / 2), {
+                 16'(32 * word + 16), 16'(32 * word)}, "table read in the sweep");
   wait_cycles(300);
   plant_uniform(1_000_000, 1_300_000);
   bin = 1000 + setup_draw(300);
@@ -676,9 +732,9 @@ task automatic test_reset_first_access();
     for (int early = 1; early >= 0; early--) begin
       wait_cycles(100 + setup_draw(400));
       @(posedge clk);
-      block_reset_access(1 + setup_draw(4), kind, early != 0, setup_draw(TABLE_WORDS),
-                         setup_draw(CODES), $sformatf("%s from init cycle %0d", first_name(kind),
-                                                      early != 0 ? 0 : 1));
+      block_reset_access(1 + setup_draw(4), kind, early != 0, setup_draw(TABLE_WORDS), setup_draw(
+                         CODES), $sformatf(
+                         "%s from init cycle %0d", first_name(kind), early != 0 ? 0 : 1));
     end
   end
   wait_cycles(200);
@@ -692,8 +748,8 @@ task automatic spare_write(input string state_name);
   logic [31:0] data;
   bit allowed;
   spare = model_spare();
-  word = setup_draw(TABLE_WORDS);
-  data = {16'(setup_draw(65536)), 16'(setup_draw(65536))};
+  word  = setup_draw(TABLE_WORDS);
+  data  = {16'(setup_draw(65536)), 16'(setup_draw(65536))};
   reg_write(REG_TABLE_SEL, spare);
   allowed = model_host_write(spare, word, int'(data)) != 0;
   reg_write_strobe(TABLE_WINDOW + 16'(4 * word), data, 4'hF, !allowed);
@@ -724,7 +780,7 @@ task automatic test_spare_access();
   plant_uniform(1_000_000, 1_500_000);
   valid_percent = 95;
   wait_init_done();
-  lane = setup_draw(LANES);
+  lane  = setup_draw(LANES);
   other = (lane + 1 + setup_draw(LANES - 1)) % LANES;
   set_policy(1, 0);
 
@@ -763,10 +819,11 @@ task automatic test_spare_access();
   previous = new[TABLE_WORDS];
   foreach (previous[m]) previous[m] = model_table_word(spare, m);
   lfsr_seed = random_seed();
-  commits = model_commits();
+  commits   = model_commits();
   start_calibration(lane, 15, lfsr_seed, 1);
   predict_calibration(lane, 15, lfsr_seed, result);
-  if (result != int'(RESULT_OK)) fail($sformatf("the model refused the calibration with %0d", result));
+  if (result != int'(RESULT_OK))
+    fail($sformatf("the model refused the calibration with %0d", result));
   poll_state(SEQ_SOLVE, status);
   if (status[3:0] != SEQ_SOLVE) fail("solve not seen");
   reg_write(REG_TABLE_SEL, spare);
@@ -781,8 +838,15 @@ task automatic test_spare_access();
     if (data === previous[word] && data !== 32'(model_table_word(spare, word))) old_words++;
     else if (data === 32'(model_table_word(spare, word))) new_words++;
     else
-      fail($sformatf("spare word %0d during the build: 0x%08h, neither 0x%08h nor 0x%08h", word,
-                     data, previous[word], model_table_word(spare, word)));
+      fail($sformatf(
+           "spare word %0d during the build: 0x%08h, neither 0x%08h nor 0x%08h",
+           word,
+           data,
+           previous[word],
+           model_table_word(
+               spare, word
+           )
+           ));
     if (setup_draw(16) == 0) begin
       reg_write_strobe(TABLE_WINDOW + 16'(4 * word), 32'h0BAD_0BAD, 4'hF, 1'b1);
       command(1 << CMD_CLAIM, 1, command_cycle);
