@@ -714,20 +714,18 @@ task automatic test_reset_first_access();
 
   // a table read waiting in the sweep, and a histogram read waiting for a clear
   block_reset(1 + setup_draw(4));
-  wait_cycles(20 + setup_draw(500));
+  wait_cycles(2 + setup_draw(int'(SWEEP_CYCLES) / 4));
   word = setup_draw(TABLE_WORDS);
-  abandoned_read(TABLE_WINDOW + 16'(4 * word), 10 + setup_draw(int'(SWEEP_CYCLES) / 2), {
+  abandoned_read(TABLE_WINDOW + 16'(4 * word), 2 + setup_draw(int'(SWEEP_CYCLES) / 4), {
                  16'(32 * word + 16), 16'(32 * word)}, "table read in the sweep");
   wait_cycles(300);
-  plant_uniform(1_000_000, 1_300_000);
-  bin = 1000 + setup_draw(300);
+  bin = setup_draw(CODES);
   start_calibration(setup_draw(LANES), 10, random_seed(), 0);
   reg_write(REG_HIST_SEL, setup_draw(2));
-  abandoned_read(HIST_WINDOW + 16'(4 * bin), 10 + setup_draw(int'(CLEAR_CYCLES) / 2), 0,
+  abandoned_read(HIST_WINDOW + 16'(4 * bin), 2 + setup_draw(int'(CLEAR_CYCLES) / 2), 0,
                  "histogram read in a clear");
   reg_read(REG_STATUS, status);
   if (status[STATUS_BUSY]) fail("a calibration runs after rst_n");
-  plant_raw_codes(20_000);
   for (int kind = 0; kind < FIRST_KINDS; kind++) begin
     for (int early = 1; early >= 0; early--) begin
       wait_cycles(100 + setup_draw(400));
