@@ -208,6 +208,32 @@ int model_solve_loaded(int target) { return model.solve_loaded(target); }
 void model_calibration_reset() { model.calibration_reset(); }
 void model_build_claim() { model.build_claim(); }
 int model_hist_bin(int select, int bin) { return static_cast<int>(model.hist_bin(select, bin)); }
+
+// occurrences of one code in a histogram over the first words of a relative record, for reads made
+// while it accumulates
+int model_hist_count(int select, int bin, long long record_index, long long words, int target,
+                     int seed) {
+  const auto& history = model.history();
+  uint16_t state = static_cast<uint16_t>(seed);
+  int count = 0;
+  for (long long n = 0; n < words; ++n) {
+    const uint64_t index = static_cast<uint64_t>(record_index + n);
+    if (index >= history.size()) break;
+    const int lane = select ? (state & (model.lanes() - 1)) : target;
+    if (history[index].code[lane] == bin) ++count;
+    state = ost::lfsr_next(state);
+  }
+  return count;
+}
+
+// valid words taken before a cycle
+long long model_words_before(long long cycle) {
+  const auto& history = model.history();
+  const auto first = std::lower_bound(
+      history.begin(), history.end(), cycle,
+      [](const ost::Word& word, long long value) { return word.cycle < value; });
+  return static_cast<long long>(first - history.begin());
+}
 long long model_accepted() { return static_cast<long long>(model.stats().accepted); }
 long long model_eligible() { return static_cast<long long>(model.stats().eligible); }
 long long model_overrange_count() { return static_cast<long long>(model.stats().overrange); }

@@ -248,6 +248,15 @@ package ost_tb_pkg;
     input int select,
     input int bin
   );
+  import "DPI-C" function int model_hist_count(
+    input int select,
+    input int bin,
+    input longint record_index,
+    input longint words,
+    input int target,
+    input int seed
+  );
+  import "DPI-C" function longint model_words_before(input longint cycle);
   import "DPI-C" function longint model_accepted();
   import "DPI-C" function longint model_eligible();
   import "DPI-C" function longint model_overrange_count();

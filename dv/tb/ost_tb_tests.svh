@@ -779,6 +779,11 @@ task automatic test_hist_reads();
   longint count;
   longint sum[2];
   longint deficit[2];
+  int select;
+  int low;
+  int high;
+  longint words_early;
+  longint words_late;
   logic [31:0] data;
   logic [31:0] status;
   bit error;
@@ -793,15 +798,33 @@ task automatic test_hist_reads();
   poll_state(SEQ_ACCUMULATE, status);
   reads = 0;
   valid_percent = 100;
+  read_wide(REG_RECORD_INDEX_LO, record_index);
+
+  // Each read sees every word presented more than 24 cycles before it completes, less the words
+  // earlier reads took, and no word presented after it.
   repeat (20) begin
-    reg_write(REG_HIST_SEL, setup_draw(2));
+    select = setup_draw(2);
+    reg_write(REG_HIST_SEL, select);
     bin = 990 + setup_draw(420);
     apb_transfer(1'b0, HIST_WINDOW + 16'(4 * bin), '0, 4'h0, 1'b0, data, error);
     if (error || last_waits > HIST_READ_BOUND)
       fail($sformatf(
            "histogram read in accumulation: %0d wait states, pslverr %0d", last_waits, error));
+    words_late = model_words_before(last_access_cycle) - record_index;
+    words_early = model_words_before(last_access_cycle - longint'(HIST_READ_BOUND)) - record_index;
+    high = model_hist_count(select, bin, record_index, words_late, lane, lfsr_seed);
+    low = model_hist_count(select, bin, record_index, words_early, lane, lfsr_seed) - int'(reads);
+    if (int'(data) < low || int'(data) > high)
+      fail($sformatf(
+           "histogram %0d bin %0d read %0d in accumulation, expected %0d to %0d",
+           select,
+           bin,
+           data,
+           low,
+           high
+           ));
     reads++;
-    wait_cycles(setup_draw(200));
+    wait_cycles(setup_draw(600));
   end
   valid_percent = 95;
   reg_read(REG_STATUS, status);
