@@ -83,7 +83,8 @@ spare_states           Cancelled build results and reverts, DISCARD, and the cal
                        armed results
 spare_busy             Host claim, write, revert and commit during an accumulation give SPARE_BUSY
 init_commands          Commands in the init sweep are refused with BUSY
-hist_reads             Histogram window reads during accumulation, each costing one word
+hist_reads             Histogram window reads during accumulation, each costing one word, each
+                       between the model's counts 24 cycles before it completes and at completion
 random_commits         Host commits of partly loaded tables under full traffic with resets and
                        register traffic (about 40 commits a seed)
 commits_200            At least 200 commits a seed (host loads, reverts, cancels with re-commit or
