@@ -1930,12 +1930,18 @@ task automatic op_calibration_reset();
   event_counts[EVENT_CALIBRATION_RESET]++;
 endtask
 
-// rst_n when idle, in an accumulation, with a host commit armed, or in the middle of a host load
+// rst_n when idle, in an accumulation, after a record, with a host commit armed, or in the middle
+// of a host load
 task automatic op_block_reset();
   logic [31:0] status;
+  int lane;
+  int record_log2;
+  int lfsr_seed;
+  int result;
+  int commits;
   quiet_traffic();
   case (setup_draw(
-      4
+      5
   ))
     0: ;
     1: begin
@@ -1955,6 +1961,12 @@ task automatic op_block_reset();
         host_command(KIND_COMMIT, setup_draw(LANES));
       end
       wait_cycles(setup_draw(100));
+    end
+    3: begin
+      // after the record, in the statistics pass, the solve or with the result armed
+      set_policy(1, 0);
+      start_short_calibration(lane, record_log2, lfsr_seed, result, commits);
+      wait_cycles(setup_draw(4000));
     end
     default: begin
       free_spare_for_record();
