@@ -126,6 +126,7 @@ longint stats_offset;
 longint solve_offset;
 longint claim_before;
 longint claim_after;
+bit claim_seen;
 int first_kind_counts[FIRST_KINDS];
 
 function automatic string phase_name(input int phase);
@@ -542,8 +543,13 @@ task automatic reset_case(input bit block, input int phase, input longint offset
       model_build_claim();
       model_calibration_reset();
       spare_known = 1'b0;
+      claim_seen  = 1'b1;
     end else if (int'(status[14:12]) != model_spare_state()) begin
       fail($sformatf("%s: SPARE_STATE %0d, expected %0d", name, status[14:12], model_spare_state()
+           ));
+    end else if (status[14:12] == SPARE_PREVIOUS && claim_seen) begin
+      fail($sformatf(
+           "%s: the spare kept its state, but a reset one cycle earlier came after the claim", name
            ));
     end
   end
@@ -621,6 +627,7 @@ task automatic test_reset_phases();
   for (int block = 0; block < 2; block++) begin
     for (int phase = PHASE_CLEAR; phase <= PHASE_WAIT_BOUNDARY; phase++) begin
       if (phase == PHASE_CLAIM) begin
+        claim_seen = 1'b0;
         for (longint offset = claim_before - 1; offset <= claim_after + 1; offset++) begin
           reset_case(block != 0, phase, offset, kind);
           kind = (kind + 1) % FIRST_KINDS;
