@@ -569,7 +569,12 @@ task automatic reset_case(input bit block, input int phase, input longint offset
   if (survives) await_commit(commits, 40, name);
   else if (model_commits() != commits) fail($sformatf("%s: a commit reached the output", name));
   check_map();
-  check_table(model_map(lane), 8);
+  if (phase == PHASE_SOLVE) begin
+    // a reset during a table build leaves every live table as it was, bit for bit
+    for (int other = 0; other < int'(LANES); other++) check_table(model_map(other), 1);
+  end else begin
+    check_table(model_map(lane), 8);
+  end
   if (spare_known && model_spare_state() != int'(SPARE_FREE)) check_table(model_spare(), 8);
 
   // the histograms are frozen, and cleared when the clear had started
