@@ -23,6 +23,13 @@ BIN_W        32         Histogram bin width
 ENTRY_W      16         Table entry, unsigned 12.4 fixed point
 ============ ========== ===============================================
 
+The registers keep the production layout at every size. In a smaller instance the bits that belong
+to sub-ADCs or codes it does not have read 0 and ignore writes: ``LANE_MASK`` holds LANES bits,
+``ORDER_*``, ``MAP*`` and ``LANE_GEN*`` show LANES slots or sub-ADCs, and ``LIM_MIN_SPAN`` holds
+CODE_W + 1 bits with the reset value 2^(CODE_W-4), a sixteenth of the code range. ``CMD.LANE`` keeps
+its four bits, and a COMMIT to a lane of LANES or above is refused with NOT_ALLOWED. The
+windows hold 2^CODE_W bins and 2^(CODE_W-1) table words, repeated through the window's address range.
+
 Clock and resets
 ================
 
@@ -501,5 +508,8 @@ ROUND_DONE       The last lane of the mask ends, or at once for an empty mask. A
 ================ ================================================================================
 
 ``SEQ_STATE`` encodes 0 IDLE, 1 CLEAR, 2 ACCUMULATE, 3 STATS, 4 CLAIM, 5 SOLVE,
-6 WAIT_COMMIT, 7 CURVE. A write to ``CTRL`` with START while a calibration runs, or with CAL_RESET and
+6 WAIT_COMMIT, 7 CURVE. ``STATUS.BUSY`` is high while a round runs (from the command cycle of START
+to the end of its last calibration) and while a curve pass runs. A curve pass that runs on after a
+calibration reset shows SEQ_STATE CURVE until it ends, unless a START has been taken meanwhile, whose
+calibration shows CLEAR while it waits for the pass. INIT_BUSY is high during the init sweep. A write to ``CTRL`` with START while a calibration runs, or with CAL_RESET and
 START together, is refused with PSLVERR.

@@ -18,6 +18,17 @@ package ost_pkg;
   localparam int unsigned APB_ADDR_W = 16;
   localparam int unsigned APB_DATA_W = 32;
 
+  // absolute mode arithmetic
+  localparam int unsigned UNIT_FRAC_W = 20;
+  localparam int unsigned COSINE_ENTRIES = 1024;
+  localparam int unsigned COSINE_W = 21;
+  localparam int unsigned COSINE_STEP_W = 11;
+  localparam int unsigned GAIN_W = 20;
+  localparam int unsigned LEVEL_W = 24;
+
+  // calibration sine handshake
+  localparam int unsigned ACK_GUARD = 16;
+
   // correction path
   localparam int unsigned WRITE_FENCE = 4;
   localparam int unsigned SOLVE_HOST_PERIOD = 16;
@@ -107,19 +118,18 @@ package ost_pkg;
     cal_mode_e mode;
     logic continuous;
     commit_policy_e commit_policy;
-    logic [LANES-1:0] lane_mask;
     logic [LOG2_W-1:0] record_log2;
     logic [LFSR_W-1:0] lfsr_seed;
     logic overrange_mode;
     logic [31:0] boundary_timeout;
     logic [31:0] ack_timeout;
     logic [LIMIT_W-1:0] limit_clip;
-    logic [CODE_W:0] limit_min_span;
     logic [LIMIT_W-1:0] limit_dist;
     logic [BIN_W-1:0] limit_min_bin;
     logic [ENTRY_W-1:0] limit_inl;
     logic [ENTRY_W-1:0] limit_clamp;
     logic [LIMIT_W-1:0] limit_tail;
+    logic [LIMIT_W-1:0] limit_end;
   } cfg_t;
 
   // one-cycle host commands decoded by ost_regs
@@ -135,7 +145,6 @@ package ost_pkg;
     logic release_spare;
     logic discard;
     logic curve_clear;
-    logic [3:0] lane;
   } command_t;
 
   // interrupt events, one bit each
