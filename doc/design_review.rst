@@ -21,8 +21,7 @@ First review
 3  A host read of the spare in the cycle of a build write dropped   Medium   Writes first, then reads round-robin, bounded    Tables unit bench, reads during writes and
    one of them. A window access in the first cycle after rst_n met           wait. Window accesses wait for the init sweep.   in the first cycle after rst_n. Top-level
    the init sweep.                                                                                                            ``reset_mid_traffic``, ``reset_phases``,
-                                                                                                                              ``reset_first_access`` (fails, see
-                                                                                                                              *Known issues*), spare reads in
+                                                                                                                              ``reset_first_access``, spare reads in
                                                                                                                               ``spare_access``
 4  A small unlocked sine was refused as TONE_LOCKED.                Medium   AMPLITUDE_LOW comes first and is measured on     None yet (absolute mode not built)
                                                                              the reference width.

@@ -103,6 +103,5 @@ Tool versions, and which tool runs each step, are given in `tools/README.rst`.
 | The common curve is never written | Only the curve pass of absolute mode writes it, so relative mode always uses the identity curve and synthesis removes the two curve memories. |
 | The 20 dB spur figure of the requirements is not measured on the RTL | It needs records of 2^30 words a sub-ADC (16 lanes, over 10^10 cycles), beyond the simulator. The arithmetic is measured on sampled and exact histograms (plan_record, plan_spur) and the RTL is held to it bit for bit on short records. The margin is small: 21.6 dB on the worst of three random plants at 2^30 words, and 2^28 words fall short. |
 | The 200-commit acceptance run has no cal_ack delays | commits_200 makes over 200 commits a seed, but cal_ack delays need absolute mode. |
-| `reset_first_access` fails | A register read or command set up in the last cycle of `rst_n` completes one cycle late, and a bound checker fires when a one-cycle `rst_n` abandons a waiting table read. |
 | Formal proofs, line and branch coverage, layout and equivalence | Not yet part of the flow. Timing is the synthesis estimate only. |
 | One mutant waived | Row 18 changes a reset value that is never observed (argued by reading, not proved). |
