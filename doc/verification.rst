@@ -90,10 +90,13 @@ hist_reads             Histogram window reads during accumulation, each costing 
 random_commits         Host commits of partly loaded tables under full traffic with resets and
                        register traffic (about 40 commits a seed)
 commits_200            At least 200 commits a seed (host loads, reverts, cancels with re-commit or
-                       DISCARD, relative calibrations of 2^10 to 2^12 words) at every commit
-                       policy under full traffic, with register traffic, window reads, rst_n pulses
-                       and calibration resets. Latency 6 on every word. cal_ack delays are not
-                       exercised while absolute mode is not built.
+                       DISCARD, relative calibrations of 2^10 to 2^12 words, absolute calibrations
+                       of 2^16 or 2^17 words) at every commit policy under full traffic, with
+                       register traffic, window reads, rst_n pulses and calibration resets. The
+                       front end answers each absolute calibration after 1 to 400 cycles, with a
+                       random ack lead and release delay and, one time in three, a pause. Short
+                       ACK_TIMEOUT values end some of them in the clear or in a pause, as the model
+                       predicts to the cycle. Latency 6 on every word
 apb_errors             PSLVERR cases, byte strobes, reset values, the interrupt pin
 overrange_cal          Overrange handling mode 1 in a clipping record
 spare_access           Host writes to the spare in every spare state (PSLVERR and no change where

@@ -878,5 +878,159 @@ task automatic test_spare_access();
   host_command(KIND_DISCARD, 0);
   spare_write("FREE after DISCARD");
   check_map();
-  for (int other_lane = 0; other_lane < LANES; other_lane++) check_table(model_map(other_lane), 32);
+  for (int other_lane = 0; other_lane < LANES; other_lane++)
+    check_table(model_map(other_lane), 32);
+endtask
+
+// An absolute calibration of one random sub-ADC at a random commit mode. The front end's delay from
+// cal_req to the sine, its ack lead and release delay are drawn at random, and one calibration in
+// three has a pause in cal_ack. One in three runs with a short ACK_TIMEOUT: below the clear, so that
+// the progress timer ends it before the record opens, or above it with a pause about as long, which
+// ends it or not as the model's timer decides.
+task automatic op_absolute_calibration();
+  int lane;
+  int record_log2;
+  int lfsr_seed;
+  int result;
+  int commits;
+  int mode;
+  int timeout;
+  int interrupt;
+  bit pulses;
+  longint failure;
+  longint count;
+  longint reset_cycle;
+  logic [31:0] status;
+  string name;
+  mode = setup_draw(MODES);
+  apply_commit_mode(mode);
+  pulses = boundary_permille != 0;
+  free_spare_for_record();
+  lane = setup_draw(LANES);
+  record_log2 = 16 + setup_draw(2);
+
+  // front end
+  responder_on();
+  u_responder.rise_delay = 1 + setup_draw(400);
+  u_responder.fall_delay = 1 + setup_draw(100);
+  u_responder.lead = setup_draw(17);
+  if (setup_draw(3) == 0) begin
+    u_responder.drop_after  = 200 + setup_draw(40_000);
+    u_responder.drop_length = 40 + setup_draw(3000);
+  end
+  case (setup_draw(
+      6
+  ))
+    0: timeout = 200 + setup_draw(int'(CLEAR_CYCLES) - 400);
+    1: begin
+      timeout = int'(CLEAR_CYCLES) + 200 + setup_draw(1500);
+      u_responder.drop_after = 200 + setup_draw(40_000);
+      u_responder.drop_length = timeout - 300 + setup_draw(600);
+    end
+    default: timeout = ABS_TIMEOUT;
+  endcase
+  interrupt = timeout == ABS_TIMEOUT ? setup_draw(8) : 8;
+  name = $sformatf(
+      "absolute lane %0d, ack after %0d, lead %0d, pause %0d, timeout %0d",
+      lane,
+      u_responder.rise_delay,
+      u_responder.lead,
+      u_responder.drop_length,
+      timeout
+  );
+  set_limit(REG_LIM_CLIP, ABS_LIM_CLIP);
+
+  reg_write(REG_IRQ_STATUS, '1);
+  commits = model_commits();
+  lfsr_seed = random_seed();
+  hist_known = 1'b0;
+  event_counts[EVENT_ABSOLUTE]++;
+  start_absolute(16'(1 << lane), record_log2, lfsr_seed, commit_policy, timeout);
+  if (mode == MODE_TIMEOUT) commit_policy = 0;
+
+  // the calibration reset or rst_n in the accumulation
+  if (interrupt < 2) begin
+    poll_state(SEQ_ACCUMULATE, status);
+    wait_cycles(setup_draw(20_000));
+    if (interrupt == 0) begin
+      reg_write(REG_CTRL, (1 << CTRL_CAL_RESET) | (1 << CTRL_MODE));
+      reset_cycle = last_access_cycle + 1;
+      model_calibration_reset();
+      wait_cycles(8);
+      if (u_responder.request_fall < u_responder.request_rise ||
+          u_responder.request_fall > reset_cycle + 2)
+        fail($sformatf(
+             "%s: cal_req low from cycle %0d, CAL_RESET in cycle %0d",
+             name,
+             u_responder.request_fall,
+             reset_cycle
+             ));
+      wait_idle(status);
+      if (status[11:8] != RESULT_RESET_ABORT)
+        fail($sformatf("%s: RESULT %0d after the calibration reset", name, status[11:8]));
+      reg_check(REG_IRQ_STATUS, 32'h02, 32'h27, $sformatf("%s: IRQ_STATUS after the reset", name));
+      event_counts[EVENT_CALIBRATION_RESET]++;
+      check_map();
+    end else begin
+      epoch_commits += longint'(model_commits());
+      block_reset(1 + setup_draw(4));
+      last_commit_revert = 1'b0;
+      wait_init_done();
+      check_map();
+      acceptance_limits();
+      event_counts[EVENT_BLOCK_RESET]++;
+    end
+    note($sformatf(
+         "%s: %s in the accumulation", name, interrupt == 0 ? "calibration reset" : "rst_n"));
+    set_limit(REG_LIM_CLIP, 'h10);
+    commit_policy = mode == MODE_IMMEDIATE ? 0 : 1;
+    reg_write(REG_CTRL, commit_policy << CTRL_COMMIT_POLICY);
+    quiet_traffic();
+    return;
+  end
+
+  if (timeout < int'(CLEAR_CYCLES)) begin
+    // the timer runs out in the clear
+    wait_idle(status);
+    result = int'(RESULT_ACK_TIMEOUT);
+    if (int'(status[11:8]) != result)
+      fail($sformatf("%s: RESULT %0d, expected ACK_TIMEOUT", name, status[11:8]));
+    if (u_responder.request_fall != u_responder.request_rise + longint'(timeout) + 1)
+      fail($sformatf(
+           "%s: cal_req from cycle %0d to %0d",
+           name,
+           u_responder.request_rise,
+           u_responder.request_fall
+           ));
+    read_wide(REG_ELIGIBLE_LO, count);
+    if (count != 0) fail($sformatf("%s: ELIGIBLE %0d with no record", name, count));
+    check_map();
+    event_counts[EVENT_ACK_TIMEOUT]++;
+  end else begin
+    wait_record_closed(status);
+    read_wide(REG_RECORD_INDEX_LO, abs_record_index);
+    failure =
+        model_progress_failure(u_responder.request_rise, timeout, abs_record_index, record_log2);
+    if (failure >= 0) begin
+      expect_ack_timeout(lane, record_log2, lfsr_seed, 1'b0, name);
+      result = int'(RESULT_ACK_TIMEOUT);
+      event_counts[EVENT_ACK_TIMEOUT]++;
+    end else begin
+      predict_absolute(lane, record_log2, lfsr_seed, 1'b1, result);
+      check_calibration(lane, result, commits);
+      check_curve_valid(name);
+      hist_known  = 1'b1;
+      record_low  = 4;
+      record_high = 4091;
+    end
+  end
+  note($sformatf("%s: result %0d", name, result));
+  check_calibration_events(result, mode, pulses);
+  if (result == int'(RESULT_OK) && model_commits() == commits + 1)
+    count_commit(ORIGIN_ABSOLUTE, mode);
+  else if (result != int'(RESULT_OK)) event_counts[EVENT_REFUSED_CALIBRATION]++;
+  set_limit(REG_LIM_CLIP, 'h10);
+  commit_policy = mode == MODE_IMMEDIATE ? 0 : 1;
+  reg_write(REG_CTRL, commit_policy << CTRL_COMMIT_POLICY);
+  quiet_traffic();
 endtask

@@ -1495,7 +1495,7 @@ endtask
 localparam int COMMIT_TARGET = 200;
 localparam int OPERATION_LIMIT = 4000;
 localparam int AWAIT_POLLS = 600;
-localparam int ORIGINS = 8;
+localparam int ORIGINS = 9;
 localparam int ORIGIN_HOST_FULL = 0;
 localparam int ORIGIN_HOST_PARTIAL = 1;
 localparam int ORIGIN_REVERT = 2;
@@ -1504,12 +1504,13 @@ localparam int ORIGIN_RECOMMIT_HOST = 4;
 localparam int ORIGIN_RECOMMIT_REVERT = 5;
 localparam int ORIGIN_RECOMMIT_BUILD = 6;
 localparam int ORIGIN_CALIBRATION = 7;
+localparam int ORIGIN_ABSOLUTE = 8;
 localparam int MODES = 4;
 localparam int MODE_IMMEDIATE = 0;
 localparam int MODE_WORD_PULSE = 1;
 localparam int MODE_GAP_PULSE = 2;
 localparam int MODE_TIMEOUT = 3;
-localparam int EVENTS = 12;
+localparam int EVENTS = 14;
 localparam int EVENT_FULL_LOAD = 0;
 localparam int EVENT_PARTIAL_LOAD = 1;
 localparam int EVENT_CANCEL = 2;
@@ -1522,6 +1523,8 @@ localparam int EVENT_CALIBRATION_RESET = 8;
 localparam int EVENT_REGISTER_ACCESS = 9;
 localparam int EVENT_TABLE_READ = 10;
 localparam int EVENT_HIST_READ = 11;
+localparam int EVENT_ACK_TIMEOUT = 12;
+localparam int EVENT_ABSOLUTE = 13;
 
 int commit_counts[ORIGINS][MODES];
 int event_counts[EVENTS];
@@ -1540,7 +1543,8 @@ function automatic string origin_name(input int origin);
     ORIGIN_RECOMMIT_HOST: return "host load, re-commit after cancel";
     ORIGIN_RECOMMIT_REVERT: return "revert, re-commit after cancel";
     ORIGIN_RECOMMIT_BUILD: return "cancelled build, host commit";
-    default: return "relative calibration";
+    ORIGIN_CALIBRATION: return "relative calibration";
+    default: return "absolute calibration";
   endcase
 endfunction
 
@@ -2160,14 +2164,14 @@ endtask
 
 // The first acceptance of the requirements, at least 200 commits that take effect under full
 // traffic. Each is drawn at random from host loads of the spare (full and partial), reverts and
-// reverts of reverts, cancels followed by a re-commit, and relative calibrations of random sub-ADCs
-// with records of 2^10 to 2^12 words, whose built tables the model predicts from RECORD_INDEX. A
-// cancelled build result is discarded or committed by the host. Each commit takes the immediate
-// policy, the boundary policy with pulses on words or between them, or the boundary timeout.
-// Register traffic, window reads of live tables and histograms, rst_n pulses of 1 to 4 cycles and
-// calibration resets come in between. Every output word is checked against the model, with latency
-// 6. The cal_ack delays of the acceptance are not exercised, because absolute mode is not built and
-// CTRL.MODE = 1 is refused.
+// reverts of reverts, cancels followed by a re-commit, relative calibrations of random sub-ADCs
+// with records of 2^10 to 2^12 words, whose built tables the model predicts from RECORD_INDEX, and
+// absolute calibrations with records of 2^16 or 2^17 words behind a front end whose delays are drawn
+// at random. A cancelled build result is discarded or committed by the host. Each commit takes the
+// immediate policy, the boundary policy with pulses on words or between them, or the boundary
+// timeout. Register traffic, window reads of live tables and histograms, rst_n pulses of 1 to 4
+// cycles and calibration resets come in between. Every output word is checked against the model,
+// with latency 6.
 task automatic test_commits_200();
   int reset_points[$];
   int resets;
@@ -2175,7 +2179,7 @@ task automatic test_commits_200();
   int draw;
   longint total;
   longint counted;
-  watchdog_limit = 60_000_000;
+  watchdog_limit = 100_000_000;
   check_first_reset_cycle = 1'b1;
   epoch_commits = 0;
   last_commit_revert = 1'b0;
@@ -2184,6 +2188,7 @@ task automatic test_commits_200();
   foreach (event_counts[i]) event_counts[i] = 0;
   inl_plant(1000, 1'b0, 300);
   plant_raw_codes(20_000);
+  plant_calibration_sine(2_047_500, OVERDRIVE_MILLI, 1000 + setup_draw(1000));
   quiet_traffic();
   wait_init_done();
   acceptance_limits();
@@ -2203,7 +2208,8 @@ task automatic test_commits_200();
     if (draw < 24) op_host_commit();
     else if (draw < 38) op_revert();
     else if (draw < 50) op_cancel();
-    else if (draw < 68) op_calibration(setup_draw(5) == 0);
+    else if (draw < 62) op_calibration(setup_draw(5) == 0);
+    else if (draw < 68) op_absolute_calibration();
     else if (draw < 80) op_registers();
     else if (draw < 90) window_reads(1'b0);
     else if (draw < 95) op_calibration_reset();
@@ -2234,8 +2240,9 @@ task automatic test_commits_200();
       event_counts[EVENT_FULL_LOAD], event_counts[EVENT_PARTIAL_LOAD], event_counts[EVENT_CANCEL],
       event_counts[EVENT_CANCEL_LOST], event_counts[EVENT_DISCARD], event_counts[EVENT_RELEASE]);
   $display(
-      "SUMMARY refused calibrations %0d, rst_n pulses %0d, calibration resets %0d, register operations %0d, table reads %0d, histogram reads %0d",
-      event_counts[EVENT_REFUSED_CALIBRATION], event_counts[EVENT_BLOCK_RESET],
+      "SUMMARY absolute calibrations %0d, refused calibrations %0d (ACK_TIMEOUT %0d), rst_n pulses %0d, calibration resets %0d, register operations %0d, table reads %0d, histogram reads %0d",
+      event_counts[EVENT_ABSOLUTE], event_counts[EVENT_REFUSED_CALIBRATION],
+      event_counts[EVENT_ACK_TIMEOUT], event_counts[EVENT_BLOCK_RESET],
       event_counts[EVENT_CALIBRATION_RESET], event_counts[EVENT_REGISTER_ACCESS],
       event_counts[EVENT_TABLE_READ], event_counts[EVENT_HIST_READ]);
   if (counted != total)
@@ -2246,6 +2253,7 @@ task automatic test_commits_200();
          ));
   if (event_counts[EVENT_BLOCK_RESET] < 3)
     fail($sformatf("%0d rst_n pulses in the run", event_counts[EVENT_BLOCK_RESET]));
+  if (event_counts[EVENT_ABSOLUTE] == 0) fail("no absolute calibration in the run");
   if (words_checked == 0 || latency_min != OUTPUT_LATENCY || latency_max != OUTPUT_LATENCY)
     fail($sformatf("latency %0d to %0d over %0d words", latency_min, latency_max, words_checked));
 endtask

@@ -73,6 +73,7 @@ extraction, at the WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C) corners, wit
 | Register bits unknown after four clocks of reset | 12,710 in 173 registers (among them `u_regs.primed_q`, `kind_q` and `error_q`, which take the APB inputs in the last reset cycle) | `make reset-check` |
 | Control outputs in and after reset, from unknown values | low in the fourth reset cycle, known in the 16 idle cycles after it | `make reset-check` |
 | Correction latency | 6 cycles on every slot, before and after every commit | `make test` (identity and every top-level test) |
+| 200 random commits under full traffic, with APB writes, cal_ack delays, absolute calibrations and resets | every output word equal to the model's lookup in the table of record, latency 6 on every word before and after each commit, on seeds 1 and 2 | `make test` (commits_200) |
 | Reset to first output | word presented in init cycle 2,048 appears in cycle 2,054 | `make test` (identity) |
 | Histogram clear | 2,048 cycles | `make test` (clear_timing) |
 | Solve and build per sub-ADC, full-scale span | about 10,450 cycles with the host slot, at most 11,455 with random stalls (limit 16,384) | `make unit-solve` |
@@ -141,6 +142,5 @@ Tool versions, and which tool runs each step, are given in `tools/README.rst`.
 | The 20 dB spur figure of the requirements is not measured on the RTL | It needs records of 2^30 words a sub-ADC (16 lanes, over 10^10 cycles), beyond the simulator. The arithmetic is measured on sampled and exact histograms (plan_record, plan_spur) and the RTL is held to it bit for bit on short records. The margin is small: 21.6 dB on the worst of three random plants at 2^30 words, and 2^28 words fall short. |
 | The RTL spur run uses a deterministic comb input at 2^20-word records | Random broadband input needs records near the default 2^30 words, because the reference takes one of the 16 samples of each word by the LFSR and its histogram then carries about 2 LSB of sampling noise at 2^20 words. The simulator reaches 2^25-word records in 2 hours, and the model's word history limits the run to 2^20 words. The figure under random broadband input comes from the model at 2^30 words (`make spurs-margin`). |
 | The spur fall under random broadband input at the default record has a thin margin | Over 1,000 random plants at 2^30 words the model gives a worst fall of 19.96 dB for the largest spur (one plant short of 20 dB) and a 1st percentile of 22.1 dB. 2^32-word records give 22.4 and 25.1 dB (`make spurs-margin SPUR_MARGIN_PLANTS=1000 SPUR_MARGIN_RECORD_LOG2=32`). |
-| The 200-commit acceptance run has no cal_ack delays | commits_200 makes over 200 commits a seed, but cal_ack delays need absolute mode. |
 | Formal proofs, line and branch coverage | Not yet part of the flow. |
 | One mutant waived | Row 18 changes a reset value that is never observed (argued by reading, not proved). |
