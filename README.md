@@ -73,7 +73,7 @@ extraction, at the WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C) corners, wit
 | Register bits unknown after four clocks of reset | 12,710 in 173 registers (among them `u_regs.primed_q`, `kind_q` and `error_q`, which take the APB inputs in the last reset cycle) | `make reset-check` |
 | Control outputs in and after reset, from unknown values | low in the fourth reset cycle, known in the 16 idle cycles after it | `make reset-check` |
 | Correction latency | 6 cycles on every slot, before and after every commit | `make test` (identity and every top-level test) |
-| 200 random commits under full traffic, with APB writes, cal_ack delays, absolute calibrations and resets | every output word equal to the model's lookup in the table of record, latency 6 on every word before and after each commit, on seeds 1 and 2 | `make test` (commits_200) |
+| 200 random commits under full traffic, with APB writes, cal_ack delays, absolute calibrations and resets | every output word equal to the model's lookup in the table of record, latency 6 on every word before and after each commit, on seeds 1, 2 and 3 | `make test` (commits_200) |
 | Reset to first output | word presented in init cycle 2,048 appears in cycle 2,054 | `make test` (identity) |
 | Histogram clear | 2,048 cycles | `make test` (clear_timing) |
 | Solve and build per sub-ADC, full-scale span | about 10,450 cycles with the host slot, at most 11,455 with random stalls (limit 16,384) | `make unit-solve` |
