@@ -878,15 +878,14 @@ task automatic test_spare_access();
   host_command(KIND_DISCARD, 0);
   spare_write("FREE after DISCARD");
   check_map();
-  for (int other_lane = 0; other_lane < LANES; other_lane++)
-    check_table(model_map(other_lane), 32);
+  for (int live = 0; live < LANES; live++) check_table(model_map(live), 32);
 endtask
 
-// An absolute calibration of one random sub-ADC at a random commit mode. The front end's delay from
-// cal_req to the sine, its ack lead and release delay are drawn at random, and one calibration in
-// three has a pause in cal_ack. One in three runs with a short ACK_TIMEOUT: below the clear, so that
-// the progress timer ends it before the record opens, or above it with a pause about as long, which
-// ends it or not as the model's timer decides.
+// An absolute calibration of one random sub-ADC at a random commit mode. The front end's delay
+// from cal_req to the sine, its ack lead and release delay are drawn at random, and one calibration
+// in three has a pause in cal_ack. One in three runs with a short ACK_TIMEOUT: below the clear, so
+// that the progress timer ends it before the record opens, or above it with a pause about as long,
+// which ends it or not as the model's timer decides.
 task automatic op_absolute_calibration();
   int lane;
   int record_log2;
@@ -911,12 +910,12 @@ task automatic op_absolute_calibration();
 
   // front end
   responder_on();
-  u_responder.rise_delay = 1 + setup_draw(400);
-  u_responder.fall_delay = 1 + setup_draw(100);
-  u_responder.lead = setup_draw(17);
+  u_responder.rise_delay = longint'(setup_draw(400)) + 1;
+  u_responder.fall_delay = longint'(setup_draw(100)) + 1;
+  u_responder.lead = longint'(setup_draw(17));
   if (setup_draw(3) == 0) begin
-    u_responder.drop_after  = 200 + setup_draw(40_000);
-    u_responder.drop_length = 40 + setup_draw(3000);
+    u_responder.drop_after  = longint'(setup_draw(40_000)) + 200;
+    u_responder.drop_length = longint'(setup_draw(3000)) + 40;
   end
   case (setup_draw(
       6
@@ -924,8 +923,8 @@ task automatic op_absolute_calibration();
     0: timeout = 200 + setup_draw(int'(CLEAR_CYCLES) - 400);
     1: begin
       timeout = int'(CLEAR_CYCLES) + 200 + setup_draw(1500);
-      u_responder.drop_after = 200 + setup_draw(40_000);
-      u_responder.drop_length = timeout - 300 + setup_draw(600);
+      u_responder.drop_after = longint'(setup_draw(40_000)) + 200;
+      u_responder.drop_length = longint'(timeout) - 300 + longint'(setup_draw(600));
     end
     default: timeout = ABS_TIMEOUT;
   endcase

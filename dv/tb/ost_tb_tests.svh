@@ -781,7 +781,7 @@ task automatic test_hist_reads();
   longint count;
   longint sum[2];
   longint deficit[2];
-  int select;
+  int hist_select;
   int low;
   int high;
   longint words_early;
@@ -805,8 +805,8 @@ task automatic test_hist_reads();
   // Each read sees every word presented more than 24 cycles before it completes, less the words
   // earlier reads took, and no word presented after it.
   repeat (20) begin
-    select = setup_draw(2);
-    reg_write(REG_HIST_SEL, select);
+    hist_select = setup_draw(2);
+    reg_write(REG_HIST_SEL, hist_select);
     bin = 990 + setup_draw(420);
     apb_transfer(1'b0, HIST_WINDOW + 16'(4 * bin), '0, 4'h0, 1'b0, data, error);
     if (error || last_waits > HIST_READ_BOUND)
@@ -814,12 +814,13 @@ task automatic test_hist_reads();
            "histogram read in accumulation: %0d wait states, pslverr %0d", last_waits, error));
     words_late = model_words_before(last_access_cycle) - record_index;
     words_early = model_words_before(last_access_cycle - longint'(HIST_READ_BOUND)) - record_index;
-    high = model_hist_count(select, bin, record_index, words_late, lane, lfsr_seed);
-    low = model_hist_count(select, bin, record_index, words_early, lane, lfsr_seed) - int'(reads);
+    high = model_hist_count(hist_select, bin, record_index, words_late, lane, lfsr_seed);
+    low = model_hist_count(hist_select, bin, record_index, words_early, lane, lfsr_seed) -
+        int'(reads);
     if (int'(data) < low || int'(data) > high)
       fail($sformatf(
            "histogram %0d bin %0d read %0d in accumulation, expected %0d to %0d",
-           select,
+           hist_select,
            bin,
            data,
            low,
