@@ -23,6 +23,12 @@ double milli(int value) { return value / 1000.0; }
 
 extern "C" {
 
+// sizes of the build under test
+void model_configure(int lanes, int code_width) {
+  plant.configure(lanes, code_width);
+  model.configure(lanes, code_width);
+}
+
 // plant
 void plant_reset(int seed) {
   plant.reset(static_cast<uint64_t>(seed) * 0x100000001B3ull + 7);
@@ -229,7 +235,38 @@ void model_set_counts(long long accepted, long long overrange) {
 }
 int model_solve_loaded(int target) { return model.solve_loaded(target); }
 void model_calibration_reset() { model.calibration_reset(); }
+void model_build_claim() { model.build_claim(); }
 int model_hist_bin(int select, int bin) { return static_cast<int>(model.hist_bin(select, bin)); }
+
+// occurrences of one code in a histogram over the first words of a relative record, for reads made
+// while it accumulates
+int model_hist_count(int select, int bin, long long record_index, long long words, int target,
+                     int seed) {
+  uint16_t state = static_cast<uint16_t>(seed);
+  int count = 0;
+  for (long long n = 0; n < words; ++n) {
+    const uint64_t index = static_cast<uint64_t>(record_index + n);
+    if (index < model.first_kept_word() || index >= model.word_count()) break;
+    const int lane = select ? (state & (model.lanes() - 1)) : target;
+    if (model.word_at(index).code[lane] == bin) ++count;
+    state = ost::lfsr_next(state);
+  }
+  return count;
+}
+
+// valid words taken before a cycle
+long long model_words_before(long long cycle) {
+  uint64_t low = model.first_kept_word();
+  uint64_t high = model.word_count();
+  while (low < high) {
+    const uint64_t middle = low + (high - low) / 2;
+    if (model.word_at(middle).cycle < cycle)
+      low = middle + 1;
+    else
+      high = middle;
+  }
+  return static_cast<long long>(low);
+}
 long long model_accepted() { return static_cast<long long>(model.stats().accepted); }
 long long model_eligible() { return static_cast<long long>(model.stats().eligible); }
 long long model_overrange_count() { return static_cast<long long>(model.stats().overrange); }

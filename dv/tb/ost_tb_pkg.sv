@@ -83,12 +83,15 @@ package ost_tb_pkg;
   localparam int KIND_REVERT = 4;
   localparam int KIND_CANCEL = 5;
 
-  localparam int unsigned TABLE_WORDS = 2048;
   localparam longint OUTPUT_LATENCY = 6;
-  localparam longint SWEEP_CYCLES = 2048;
-  localparam longint CLEAR_CYCLES = 2048;
   localparam int TABLE_READ_BOUND = 8;
   localparam int HIST_READ_BOUND = 24;
+
+  // sizes of the build under test
+  import "DPI-C" function void model_configure(
+    input int lanes,
+    input int code_width
+  );
 
   // plant
   import "DPI-C" function void plant_reset(input int seed);
@@ -252,10 +255,20 @@ package ost_tb_pkg;
   );
   import "DPI-C" function int model_solve_loaded(input int target);
   import "DPI-C" function void model_calibration_reset();
+  import "DPI-C" function void model_build_claim();
   import "DPI-C" function int model_hist_bin(
     input int select,
     input int bin
   );
+  import "DPI-C" function int model_hist_count(
+    input int select,
+    input int bin,
+    input longint record_index,
+    input longint words,
+    input int target,
+    input int seed
+  );
+  import "DPI-C" function longint model_words_before(input longint cycle);
   import "DPI-C" function longint model_accepted();
   import "DPI-C" function longint model_eligible();
   import "DPI-C" function longint model_overrange_count();

@@ -781,6 +781,11 @@ task automatic test_hist_reads();
   longint count;
   longint sum[2];
   longint deficit[2];
+  int hist_select;
+  int low;
+  int high;
+  longint words_early;
+  longint words_late;
   logic [31:0] data;
   logic [31:0] status;
   bit error;
@@ -795,15 +800,34 @@ task automatic test_hist_reads();
   poll_state(SEQ_ACCUMULATE, status);
   reads = 0;
   valid_percent = 100;
+  read_wide(REG_RECORD_INDEX_LO, record_index);
+
+  // Each read sees every word presented more than 24 cycles before it completes, less the words
+  // earlier reads took, and no word presented after it.
   repeat (20) begin
-    reg_write(REG_HIST_SEL, setup_draw(2));
+    hist_select = setup_draw(2);
+    reg_write(REG_HIST_SEL, hist_select);
     bin = 990 + setup_draw(420);
     apb_transfer(1'b0, HIST_WINDOW + 16'(4 * bin), '0, 4'h0, 1'b0, data, error);
     if (error || last_waits > HIST_READ_BOUND)
       fail($sformatf(
            "histogram read in accumulation: %0d wait states, pslverr %0d", last_waits, error));
+    words_late = model_words_before(last_access_cycle) - record_index;
+    words_early = model_words_before(last_access_cycle - longint'(HIST_READ_BOUND)) - record_index;
+    high = model_hist_count(hist_select, bin, record_index, words_late, lane, lfsr_seed);
+    low = model_hist_count(hist_select, bin, record_index, words_early, lane, lfsr_seed) -
+        int'(reads);
+    if (int'(data) < low || int'(data) > high)
+      fail($sformatf(
+           "histogram %0d bin %0d read %0d in accumulation, expected %0d to %0d",
+           hist_select,
+           bin,
+           data,
+           low,
+           high
+           ));
     reads++;
-    wait_cycles(setup_draw(200));
+    wait_cycles(setup_draw(600));
   end
   valid_percent = 95;
   reg_read(REG_STATUS, status);
@@ -880,47 +904,6 @@ task automatic test_overrange_cal();
   if (result != int'(RESULT_CLIPPING))
     fail($sformatf("model result %0d, expected CLIPPING", result));
   wait_cycles(500);
-endtask
-
-// host access to the spare while the build owns it
-task automatic test_spare_access();
-  int lane;
-  int lfsr_seed;
-  int result;
-  int commits;
-  int spare;
-  int word;
-  logic [31:0] data;
-  logic [31:0] status;
-  bit error;
-  longint command_cycle;
-  inl_plant(2000, 1'b0, 300);
-  plant_uniform(1_000_000, 1_500_000);
-  valid_percent = 95;
-  wait_init_done();
-  lane = setup_draw(LANES);
-  lfsr_seed = random_seed();
-  commits = model_commits();
-  spare = model_spare();
-  start_calibration(lane, 15, lfsr_seed, 0);
-  predict_calibration(lane, 15, lfsr_seed, result);
-  poll_state(SEQ_SOLVE, status);
-  if (status[3:0] != SEQ_SOLVE) fail("solve not seen");
-  reg_write(REG_TABLE_SEL, spare);
-  reg_check(REG_STATUS, {11'd0, 5'(spare), 1'b0, 3'(SPARE_BUILD), 12'd0}, 32'h001F_7000,
-            "STATUS spare in BUILD");
-  for (int i = 0; i < 8; i++) begin
-    word = setup_draw(TABLE_WORDS);
-    apb_transfer(1'b0, TABLE_WINDOW + 16'(4 * word), '0, 4'h0, 1'b0, data, error);
-    if (error || last_waits > TABLE_READ_BOUND)
-      fail($sformatf("spare read during the build: %0d wait states, pslverr %0d", last_waits, error
-           ));
-  end
-  reg_write_strobe(TABLE_WINDOW + 16'(4 * setup_draw(TABLE_WORDS)), 32'h0, 4'hF, 1'b1);
-  command(1 << CMD_CLAIM, 1, command_cycle);
-  command(1 << CMD_RELEASE, 1, command_cycle);
-  check_calibration(lane, result, commits);
-  if (result == int'(RESULT_OK)) check_table(model_spare(), 1);
 endtask
 
 // One round over the sub-ADCs with coherent sine captures of 4,096 words before and after it
@@ -1513,7 +1496,7 @@ endtask
 localparam int COMMIT_TARGET = 200;
 localparam int OPERATION_LIMIT = 4000;
 localparam int AWAIT_POLLS = 600;
-localparam int ORIGINS = 8;
+localparam int ORIGINS = 9;
 localparam int ORIGIN_HOST_FULL = 0;
 localparam int ORIGIN_HOST_PARTIAL = 1;
 localparam int ORIGIN_REVERT = 2;
@@ -1522,12 +1505,13 @@ localparam int ORIGIN_RECOMMIT_HOST = 4;
 localparam int ORIGIN_RECOMMIT_REVERT = 5;
 localparam int ORIGIN_RECOMMIT_BUILD = 6;
 localparam int ORIGIN_CALIBRATION = 7;
+localparam int ORIGIN_ABSOLUTE = 8;
 localparam int MODES = 4;
 localparam int MODE_IMMEDIATE = 0;
 localparam int MODE_WORD_PULSE = 1;
 localparam int MODE_GAP_PULSE = 2;
 localparam int MODE_TIMEOUT = 3;
-localparam int EVENTS = 12;
+localparam int EVENTS = 14;
 localparam int EVENT_FULL_LOAD = 0;
 localparam int EVENT_PARTIAL_LOAD = 1;
 localparam int EVENT_CANCEL = 2;
@@ -1540,6 +1524,8 @@ localparam int EVENT_CALIBRATION_RESET = 8;
 localparam int EVENT_REGISTER_ACCESS = 9;
 localparam int EVENT_TABLE_READ = 10;
 localparam int EVENT_HIST_READ = 11;
+localparam int EVENT_ACK_TIMEOUT = 12;
+localparam int EVENT_ABSOLUTE = 13;
 
 int commit_counts[ORIGINS][MODES];
 int event_counts[EVENTS];
@@ -1558,7 +1544,8 @@ function automatic string origin_name(input int origin);
     ORIGIN_RECOMMIT_HOST: return "host load, re-commit after cancel";
     ORIGIN_RECOMMIT_REVERT: return "revert, re-commit after cancel";
     ORIGIN_RECOMMIT_BUILD: return "cancelled build, host commit";
-    default: return "relative calibration";
+    ORIGIN_CALIBRATION: return "relative calibration";
+    default: return "absolute calibration";
   endcase
 endfunction
 
@@ -1966,12 +1953,18 @@ task automatic op_calibration_reset();
   event_counts[EVENT_CALIBRATION_RESET]++;
 endtask
 
-// rst_n when idle, in an accumulation, with a host commit armed, or in the middle of a host load
+// rst_n when idle, in an accumulation, after a record, with a host commit armed, or in the middle
+// of a host load
 task automatic op_block_reset();
   logic [31:0] status;
+  int lane;
+  int record_log2;
+  int lfsr_seed;
+  int result;
+  int commits;
   quiet_traffic();
   case (setup_draw(
-      4
+      5
   ))
     0: ;
     1: begin
@@ -1991,6 +1984,12 @@ task automatic op_block_reset();
         host_command(KIND_COMMIT, setup_draw(LANES));
       end
       wait_cycles(setup_draw(100));
+    end
+    3: begin
+      // after the record, in the statistics pass, the solve or with the result armed
+      set_policy(1, 0);
+      start_short_calibration(lane, record_log2, lfsr_seed, result, commits);
+      wait_cycles(setup_draw(4000));
     end
     default: begin
       free_spare_for_record();
@@ -2166,14 +2165,14 @@ endtask
 
 // The first acceptance of the requirements, at least 200 commits that take effect under full
 // traffic. Each is drawn at random from host loads of the spare (full and partial), reverts and
-// reverts of reverts, cancels followed by a re-commit, and relative calibrations of random sub-ADCs
-// with records of 2^10 to 2^12 words, whose built tables the model predicts from RECORD_INDEX. A
-// cancelled build result is discarded or committed by the host. Each commit takes the immediate
-// policy, the boundary policy with pulses on words or between them, or the boundary timeout.
-// Register traffic, window reads of live tables and histograms, rst_n pulses of 1 to 4 cycles and
-// calibration resets come in between. Every output word is checked against the model, with latency
-// 6. The cal_ack delays of the acceptance are not exercised, because absolute mode is not built and
-// CTRL.MODE = 1 is refused.
+// reverts of reverts, cancels followed by a re-commit, relative calibrations of random sub-ADCs
+// with records of 2^10 to 2^12 words, whose built tables the model predicts from RECORD_INDEX, and
+// absolute calibrations with records of 2^16 or 2^17 words behind a front end whose delays are drawn
+// at random. A cancelled build result is discarded or committed by the host. Each commit takes the
+// immediate policy, the boundary policy with pulses on words or between them, or the boundary
+// timeout. Register traffic, window reads of live tables and histograms, rst_n pulses of 1 to 4
+// cycles and calibration resets come in between. Every output word is checked against the model,
+// with latency 6.
 task automatic test_commits_200();
   int reset_points[$];
   int resets;
@@ -2181,7 +2180,7 @@ task automatic test_commits_200();
   int draw;
   longint total;
   longint counted;
-  watchdog_limit = 60_000_000;
+  watchdog_limit = 100_000_000;
   check_first_reset_cycle = 1'b1;
   epoch_commits = 0;
   last_commit_revert = 1'b0;
@@ -2190,6 +2189,7 @@ task automatic test_commits_200();
   foreach (event_counts[i]) event_counts[i] = 0;
   inl_plant(1000, 1'b0, 300);
   plant_raw_codes(20_000);
+  plant_calibration_sine(2_047_500, OVERDRIVE_MILLI, 1000 + setup_draw(1000));
   quiet_traffic();
   wait_init_done();
   acceptance_limits();
@@ -2209,7 +2209,8 @@ task automatic test_commits_200();
     if (draw < 24) op_host_commit();
     else if (draw < 38) op_revert();
     else if (draw < 50) op_cancel();
-    else if (draw < 68) op_calibration(setup_draw(5) == 0);
+    else if (draw < 62) op_calibration(setup_draw(5) == 0);
+    else if (draw < 68) op_absolute_calibration();
     else if (draw < 80) op_registers();
     else if (draw < 90) window_reads(1'b0);
     else if (draw < 95) op_calibration_reset();
@@ -2240,8 +2241,9 @@ task automatic test_commits_200();
       event_counts[EVENT_FULL_LOAD], event_counts[EVENT_PARTIAL_LOAD], event_counts[EVENT_CANCEL],
       event_counts[EVENT_CANCEL_LOST], event_counts[EVENT_DISCARD], event_counts[EVENT_RELEASE]);
   $display(
-      "SUMMARY refused calibrations %0d, rst_n pulses %0d, calibration resets %0d, register operations %0d, table reads %0d, histogram reads %0d",
-      event_counts[EVENT_REFUSED_CALIBRATION], event_counts[EVENT_BLOCK_RESET],
+      "SUMMARY absolute calibrations %0d, refused calibrations %0d (ACK_TIMEOUT %0d), rst_n pulses %0d, calibration resets %0d, register operations %0d, table reads %0d, histogram reads %0d",
+      event_counts[EVENT_ABSOLUTE], event_counts[EVENT_REFUSED_CALIBRATION],
+      event_counts[EVENT_ACK_TIMEOUT], event_counts[EVENT_BLOCK_RESET],
       event_counts[EVENT_CALIBRATION_RESET], event_counts[EVENT_REGISTER_ACCESS],
       event_counts[EVENT_TABLE_READ], event_counts[EVENT_HIST_READ]);
   if (counted != total)
@@ -2252,6 +2254,7 @@ task automatic test_commits_200();
          ));
   if (event_counts[EVENT_BLOCK_RESET] < 3)
     fail($sformatf("%0d rst_n pulses in the run", event_counts[EVENT_BLOCK_RESET]));
+  if (event_counts[EVENT_ABSOLUTE] == 0) fail("no absolute calibration in the run");
   if (words_checked == 0 || latency_min != OUTPUT_LATENCY || latency_max != OUTPUT_LATENCY)
     fail($sformatf("latency %0d to %0d over %0d words", latency_min, latency_max, words_checked));
 endtask
@@ -2282,6 +2285,9 @@ task automatic run_test();
     "init_commands": test_init_commands();
     "reset_outputs": test_reset_outputs();
     "commits_200": test_commits_200();
+    "identity_commits": test_identity_commits();
+    "reset_phases": test_reset_phases();
+    "reset_first_access": test_reset_first_access();
     default: fail($sformatf("unknown test %s", test_name));
   endcase
 endtask
