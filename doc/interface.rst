@@ -40,7 +40,10 @@ Block reset
 -----------
 
 ``rst_n`` low resets every control register. While it is low, ``m_axis_tvalid``, ``cal_req`` and
-``irq`` are low, ``pready`` is low (no APB transfer completes) and ADC words are ignored.
+``irq`` are low, ``pready`` is low (no APB transfer completes) and ADC words are ignored. The first
+four are gated by ``rst_n`` after their registers, so they are low from the first cycle of the reset.
+The path from ``rst_n`` to these outputs is a combinational path through the block, timed by the
+input and output delays of the layout constraints.
 
 The first cycle with ``rst_n`` high is init cycle 0. The init sweep then runs for 2,048 cycles
 (cycles 0 to 2047). It writes the identity entry (code k gives k.0, that is 16k) into every word of

@@ -669,8 +669,8 @@ histograms, so that share is drawn once and added to both. The captures and the 
 those of the acceptance run, and the run fails if the worst plant falls short of 20 dB on either
 figure.
 
-Not yet run
-===========
+Outside the continuous-integration run
+======================================
 
 The full-length acceptance runs (``make absolute-acceptance``, ``make spurs-acceptance`` and
 ``make spurs-margin``) and the layout sign-off (``make pnr``) take from minutes to half an hour each
