@@ -400,6 +400,8 @@ starts it again after the reset. ``pslverr`` is high only with ``pready`` and is
 * a table window write with ``pstrb`` other than 4'b1111.
 
 A register write honours ``pstrb`` byte by byte. A write ending with PSLVERR changes nothing.
+Whether a field value is refused is decided from the setup phase, except for START, which is
+refused by the scheduler's state in the access phase.
 A register read returns the register as it stands in the setup phase. A read whose setup phase is a
 command cycle sees that command's result in ``CMD_STATUS`` and ``STATUS.BUSY`` only. A window access
 completes (``pready`` high) in the cycle after the unit behind the window answers.

@@ -230,6 +230,9 @@ module ost_regs #(
   logic register_go;
   logic write_go;
   logic refused;
+  logic refused_d;
+  logic refused_q;
+  logic start_q;
 
   // write values after the strobes
   logic [31:0] ctrl_value;
@@ -414,21 +417,33 @@ module ost_regs #(
     end
   end
 
-  // refused field values
+  // refused field values, decided in the setup phase so that pslverr leaves a register
   always_comb begin
-    refused = 1'b0;
-    case (target_q)
-      TARGET_CTRL: begin
-        refused = ctrl_value[CTRL_START] && (seq_busy || ctrl_value[CTRL_CAL_RESET]);
-      end
+    refused_d = 1'b0;
+    case (target_d)
+      TARGET_CTRL: refused_d = ctrl_value[CTRL_START] && ctrl_value[CTRL_CAL_RESET];
       TARGET_RECORD_LOG2: begin
-        refused = record_log2_value < RECORD_LOG2_MIN || record_log2_value > RECORD_LOG2_MAX;
+        refused_d = record_log2_value < RECORD_LOG2_MIN || record_log2_value > RECORD_LOG2_MAX;
       end
-      TARGET_LFSR_SEED: refused = lfsr_seed_value == '0;
-      TARGET_TABLE_SEL: refused = 32'(table_select_value) >= TABLES;
-      default: refused = 1'b0;
+      TARGET_LFSR_SEED: refused_d = lfsr_seed_value == '0;
+      TARGET_TABLE_SEL: refused_d = 32'(table_select_value) >= TABLES;
+      default: refused_d = 1'b0;
     endcase
   end
+
+  // a start is refused by the scheduler's state in the access phase, which a command cycle just
+  // before it has already changed
+  always_ff @(posedge clk) begin
+    if (capture) begin
+      refused_q <= refused_d;
+      start_q   <= target_d == TARGET_CTRL && ctrl_value[CTRL_START];
+    end else if (!rst_n) begin
+      refused_q <= 1'b0;
+      start_q   <= 1'b0;
+    end
+  end
+
+  assign refused = refused_q || (start_q && seq_busy);
 
   // register writes
   always_ff @(posedge clk) begin

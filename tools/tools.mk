@@ -73,4 +73,4 @@ GATE_CELL_MODELS = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_
   $(PLATFORM_DIR)/verilog/stdcell/empty.v
 gate_sim_run = mkdir -p $(2) && \
   $(SIM) sim rtl/ost_pkg.sv $(1) $(GATE_CELL_MODELS) $(addprefix -f ,$(4)) $(5) --top $(3) --seed $(6) \
-    -nospecify $(7) > $(2)/sim.log 2>&1 || { tail -n 30 $(2)/sim.log; false; }
+    -nospecify -D OST_NETLIST $(7) > $(2)/sim.log 2>&1 || { tail -n 30 $(2)/sim.log; false; }

@@ -41,10 +41,15 @@ module ost_tb #(
   logic cal_ack;
   logic irq;
 
-  ost_top #(
+  // a synthesized netlist has no parameters left, and is always the production size
+  ost_top
+`ifndef OST_NETLIST
+  #(
       .LANES (LANES),
       .CODE_W(CODE_W)
-  ) u_dut (
+  )
+`endif
+  u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
       .adc_code     (adc_code),
