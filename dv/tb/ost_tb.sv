@@ -303,6 +303,9 @@ module ost_tb #(
                               input bit aligned, output logic [APB_DATA_W-1:0] read_data,
                               output bit error);
     int waits;
+    logic ready_seen;
+    logic [APB_DATA_W-1:0] data_seen;
+    logic error_seen;
     if (!aligned) @(posedge clk);
     psel <= 1'b1;
     penable <= 1'b0;
@@ -314,17 +317,22 @@ module ost_tb #(
     @(posedge clk);
     penable <= 1'b1;
     waits = 0;
+    // the slave's outputs are sampled mid-cycle, so no simulator can order them after the edge
     forever begin
+      @(negedge clk);
+      ready_seen = pready;
+      data_seen  = prdata;
+      error_seen = pslverr;
       @(posedge clk);
-      if (pready) break;
+      if (ready_seen) break;
       waits++;
       if (waits > APB_WAIT_LIMIT) begin
         fail($sformatf("APB access to 0x%04h never completed", address));
         break;
       end
     end
-    read_data = prdata;
-    error = pslverr;
+    read_data = data_seen;
+    error = error_seen;
     last_access_cycle = cycle;
     last_waits = waits;
     psel <= 1'b0;
