@@ -127,7 +127,8 @@ The continuous-integration run is `.ci/run`, which installs what it needs and ca
 make lint elab test coverage formal mutants
 ```
 
-each run even when an earlier one fails. It takes about 30 minutes on two cores.
+each run even when an earlier one fails. One run took 30 minutes of wall clock on eight shared cores
+and 102 minutes of CPU time, so about an hour is expected on two cores.
 
 | Target | What it does |
 |---|---|
