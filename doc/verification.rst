@@ -335,7 +335,11 @@ Unit               Excluded, and why
 Results
 -------
 
-``make coverage`` gives these figures, every cover point hit:
+``make coverage`` gives these figures, every cover point hit. ``dv/coverage/known_failures.txt`` lists
+the runs that fail under Verilator alone, with their reasons. They are reported and still count
+towards the figures, but do not fail the target. reset_phases is the one such run: from cycle
+33036 a register read never completes under Verilator, while the test passes in the simulator, and
+the cause is not yet found.
 
 =========== ================== ==================
 Unit        Lines              Branches

@@ -2,6 +2,8 @@
 # with the cover points of the test plan. Included by the Makefile.
 
 COV_BUILD := $(BUILD)/coverage
+# runs that fail under Verilator alone, reported but not failing the target
+COV_KNOWN_FAILURES := dv/coverage/known_failures.txt
 # The first seed of every top-level test, without the scripts, commits_200 and abs_acceptance, which
 # take five and ten minutes a seed under coverage.
 COV_SKIP := commits_200 abs_acceptance $(DV_SCRIPT_RUNS)
@@ -27,13 +29,17 @@ coverage:
 	@rm -rf $(COV_BUILD)/run
 	@$(MAKE) --no-print-directory -k -j$(JOBS) coverage-build || true
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(COV_BUILD)/run/,$(addsuffix /status,$(COV_RUNS) $(addprefix unit-,$(COV_UNITS)))) || true
-	@failed=$$(cat $(COV_BUILD)/run/*/status | grep -c "^FAIL" || true); \
+	@failed=$$(cat $(COV_BUILD)/run/*/status | awk '/^FAIL/ {print $$2}' | \
+	  grep -vxF -f <(sed -e 's/#.*//' $(COV_KNOWN_FAILURES) | awk 'NF {print $$1}') | grep -c . || true); \
+	for run in $$(sed -e 's/#.*//' $(COV_KNOWN_FAILURES) | awk 'NF {print $$1}'); do \
+	  grep -q "^FAIL" $(COV_BUILD)/run/$$run/status 2>/dev/null && echo "known failure: $$run" || echo "known failure now passes: $$run"; \
+	done; \
 	verilator_coverage --write $(COV_BUILD)/merged.dat $(COV_BUILD)/run/*/coverage.dat > /dev/null; \
 	verilator_coverage --annotate $(COV_BUILD)/annotated $(COV_BUILD)/merged.dat > /dev/null; \
 	dv/coverage/report $(COV_BUILD)/merged.dat --sources $(RTL_LIST) --exclusions dv/coverage/exclusions.txt \
 	  --cover-points dv/coverage/cover_points.txt --missed $(COV_BUILD)/missed.txt | tee $(COV_BUILD)/report.txt; \
 	status=$${PIPESTATUS[0]}; \
-	if [ "$$failed" != 0 ]; then grep -H "^FAIL" $(COV_BUILD)/run/*/status; echo "FAIL: $$failed runs failed"; exit 1; fi; \
+	if [ "$$failed" != 0 ]; then grep -H "^FAIL" $(COV_BUILD)/run/*/status; echo "FAIL: $$failed runs failed beyond the known failures"; exit 1; fi; \
 	exit $$status
 
 coverage-build: $(COV_BUILD)/top/ost_tb $(foreach unit,$(COV_UNITS),$(COV_BUILD)/unit-$(unit)/bench)

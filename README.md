@@ -62,7 +62,9 @@ arithmetic in *Ostrich-CAL numerics* and the structure in *Ostrich-CAL architect
 
 ## Measured results
 
-Release 1.0. Each figure names the make target that measured it. The requirements' figures come
+Every feature of the requirements is in. The release is not named 1.0 while the Verilator failure
+of reset_phases (see Known issues) is unexplained. Each figure names the make target that measured
+it. The requirements' figures come
 first. Synthesis figures are for the ASAP7 slow corner (RVT SS libraries) at 575 MHz, by the
 estimate of layout that synthesis makes, with 50 ps of setup uncertainty held back for the layout.
 Layout figures are for the whole block after routing and extraction, at the WC (SS, 0.63 V, 100 C)
@@ -81,7 +83,7 @@ and BC (FF, 0.77 V, 25 C) corners, with the same 50 ps.
 | Each reset alone in mid-traffic, and an access in the first cycle after it | rst_n and the calibration reset in every calibration phase and around the selection cycle, each with five access kinds in the first cycle after | `make test` (reset_phases, reset_first_access) |
 | 575 MHz on ASAP7, layout with no negative slack | Setup +69.5 ps at WC and +305.3 ps at BC, hold +44.0 ps and +16.0 ps | `make layout` |
 | Invariants proven by SymbiYosys at 4 lanes and 5 tables | 17 tasks pass in about 3 minutes: every proof unbounded, the covers reached within their stated depths | `make formal` |
-| 90% of lines and branches | 99.8% of lines, 99.4% of branches, every cover point hit | `make coverage` |
+| 90% of lines and branches | 99.8% of lines, 99.4% of branches, every cover point hit, with reset_phases failing under Verilator (Known issues) | `make coverage` |
 | 30 mutants | 29 killed, 1 proven equivalent | `make mutants` |
 
 | Further figure | Value | Target |
@@ -164,4 +166,5 @@ Tool versions, and which tool runs each step, are given in `tools/README.rst`.
 | A front end that breaks the 16-cycle cal_ack rule is not detected | abs_latency shows that 24 cycles of undelayed latency let 8 user words into each window and move the table by up to 2.1 LSB, and the calibration is still accepted. |
 | The design review's offset case runs on exact histograms | The 2 LSB offset case of the absolute review is checked in the model, because 2^17-word records on the RTL leave several LSB of reference sampling noise in relative mode. |
 | Formal proofs leave parts out | The solver and build, overrange handling, the LFSR and taps, the guard window, window reads that meet a clear and production sizes are not in the proofs. The histogram sum is proven directly at 4-bit codes and through the per-bin count at 6-bit codes. *Ostrich-CAL verification*, section *Formal*, lists what each proof covers. |
+| reset_phases fails under Verilator | In the coverage run a STATUS read set up at the end of the first record never completes (cycle 33036, from a random or a zero start), and every later register access hangs too. The test passes in the simulator, and the cause is not found, so a hang of the APB register path is not ruled out. The run is listed in `dv/coverage/known_failures.txt`, reported by `make coverage` but not failing it. |
 | init_commands assumes the production sweep | It is not run at the small size, because it expects a 2,048-cycle init sweep. |
