@@ -350,12 +350,12 @@ cosine      2 of 2 (100%)      none
 hist        187 of 187 (100%)  48 of 48 (100%)
 ingress     89 of 90 (98.9%)   31 of 32 (96.9%)
 ram         14 of 14 (100%)    10 of 10 (100%)
-regs        320 of 320 (100%)  52 of 52 (100%)
+regs        326 of 326 (100%)  54 of 54 (100%)
 seq         279 of 281 (99.3%) 108 of 110 (98.2%)
 solve       640 of 640 (100%)  225 of 226 (99.6%)
 sync        5 of 5 (100%)      2 of 2 (100%)
 tables      179 of 179 (100%)  46 of 46 (100%)
-Total       2155 of 2160       652 of 656
+Total       2161 of 2166       654 of 658
             (99.8%)            (99.4%)
 =========== ================== ==================
 
