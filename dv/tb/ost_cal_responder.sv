@@ -12,6 +12,7 @@ module ost_cal_responder (
     input longint cycle,
     input int level
   );
+  import "DPI-C" function int setup_draw(input int limit);
 
   // front-end behaviour, set by the tests
   bit enabled;
@@ -27,17 +28,27 @@ module ost_cal_responder (
   longint toggle_count;
   longint pulse_length;
 
+  // gated sine: windows and gaps drawn between their bounds, off when gate_window_max is 0
+  longint gate_window_min;
+  longint gate_window_max;
+  longint gate_gap_min;
+  longint gate_gap_max;
+  longint gate_next;
+
   // seen at the ports
   longint request_rise;
   longint request_fall;
   int requests;
   longint sine_first[$];
   longint sine_last[$];
+  longint ack_rise[$];
+  longint ack_fall[$];
 
   logic ack_at[longint];
   logic sine_at[longint];
   logic request_seen;
   logic sine_on;
+  logic ack_seen;
 
   function automatic void defaults();
     rise_delay = 20;
@@ -51,6 +62,15 @@ module ost_cal_responder (
     toggle_half = 0;
     toggle_count = 0;
     pulse_length = 0;
+    gate_window_min = 0;
+    gate_window_max = 0;
+    gate_gap_min = 0;
+    gate_gap_max = 0;
+    gate_next = -1;
+  endfunction
+
+  function automatic longint gate_draw(input longint low, input longint high);
+    return low + longint'(setup_draw(int'(high - low + 1)));
   endfunction
 
   function automatic longint ack_edge(input longint switch_cycle);
@@ -69,6 +89,7 @@ module ost_cal_responder (
     if (rise <= now) rise = now + 1;
     sine_at[first] = 1'b1;
     ack_at[rise] = 1'b1;
+    if (gate_window_max > 0) gate_next = switch_in;
     if (pulse_length > 0) begin
       ack_at[rise+pulse_length] = 1'b0;
       sine_at[first+pulse_length+lead] = 1'b0;
@@ -90,6 +111,20 @@ module ost_cal_responder (
     end
   endfunction
 
+  // Each window's cal_ack rises 0 to 16 cycles before its first sine word and falls 0 to 15
+  // cycles after its last, anywhere the interface allows. The sine itself runs on in the gaps.
+  function automatic void plan_gate(input longint switch_in);
+    longint out;
+    longint back;
+    out = switch_in + gate_draw(gate_window_min, gate_window_max);
+    back = out + gate_draw(gate_gap_min, gate_gap_max);
+    sine_at[out+latency] = 1'b0;
+    ack_at[ack_edge(out)+gate_draw(0, 15)] = 1'b0;
+    sine_at[back+latency] = 1'b1;
+    ack_at[ack_edge(back)-gate_draw(0, 16)] = 1'b1;
+    gate_next = back;
+  endfunction
+
   // a fall of cal_req replaces whatever is still planned
   function automatic void plan_release(input longint now);
     longint switch_out;
@@ -99,6 +134,7 @@ module ost_cal_responder (
     stale.delete();
     foreach (sine_at[key]) if (key > now + 1) stale.push_back(key);
     foreach (stale[i]) sine_at.delete(stale[i]);
+    gate_next = -1;
     switch_out = now + fall_delay;
     sine_at[switch_out+latency] = 1'b0;
     ack_at[ack_edge(switch_out)] = 1'b0;
@@ -111,18 +147,46 @@ module ost_cal_responder (
     return 1'b0;
   endfunction
 
+  // cal_ack windows whose guarded span, from rise + 16 to fall - 17, holds a word without the sine
+  function automatic int unguarded_windows();
+    int count;
+    int window;
+    longint first;
+    longint last;
+    count = 0;
+    window = 0;
+    for (int i = 0; i < ack_rise.size(); i++) begin
+      first = ack_rise[i] + 16;
+      last = i < ack_fall.size() ? ack_fall[i] - 17 : cycle;
+      if (first > last) continue;
+      while (window < sine_last.size() && sine_last[window] < first) window++;
+      if (window >= sine_first.size() || sine_first[window] > first ||
+          (window < sine_last.size() && sine_last[window] < last))
+        count++;
+    end
+    return count;
+  endfunction
+
   initial begin
     enabled = 1'b0;
     ack = 1'b0;
     request_seen = 1'b0;
     sine_on = 1'b0;
+    ack_seen = 1'b0;
     requests = 0;
     request_rise = -1;
     request_fall = -1;
     defaults();
   end
 
-  always @(posedge clk) model_ack_port(cycle, int'(cal_ack === 1'b1));
+  always @(posedge clk) begin
+    model_ack_port(cycle, int'(cal_ack === 1'b1));
+    if ((cal_ack === 1'b1) != ack_seen) begin
+      if (!ack_seen) ack_rise.push_back(cycle);
+      else ack_fall.push_back(cycle);
+      ack_seen = cal_ack === 1'b1;
+    end
+  end
 
   always @(negedge clk) begin
     if (enabled && cal_req === 1'b1 && !request_seen) begin
@@ -135,6 +199,7 @@ module ost_cal_responder (
       plan_release(cycle);
     end
     request_seen = enabled && cal_req === 1'b1;
+    if (request_seen && cycle == gate_next) plan_gate(cycle);
 
     if (ack_at.exists(cycle)) begin
       ack = ack_at[cycle];

@@ -85,6 +85,8 @@ task automatic responder_on();
 endtask
 
 // every sub-ADC with its own bow and steps, offset and gain, and a sine 1% over full scale
+int golden_multiple;
+
 task automatic abs_plant(input int peak_milli, input int offset_milli, input int gain_ppm,
                          input int noise_milli);
   for (int lane = 0; lane < LANES; lane++) begin
@@ -94,7 +96,9 @@ task automatic abs_plant(input int peak_milli, input int offset_milli, input int
   end
   plant_noise(noise_milli);
   plant_uniform(300_000, 3_800_000);
-  plant_calibration_sine(2_047_500, OVERDRIVE_MILLI, 1000 + setup_draw(1000));
+  golden_multiple = 1000 + setup_draw(1000);
+  plant_calibration_sine(2_047_500, OVERDRIVE_MILLI, golden_multiple);
+  note($sformatf("calibration sine at frac(%0d x golden ratio) cycles a word", golden_multiple));
 endtask
 
 task automatic abs_limits();
@@ -821,11 +825,52 @@ task automatic test_abs_budget();
   set_limit(REG_LIM_INL, ABS_LIM_INL);
 endtask
 
+// A gated record must span many windows and take no word without the sine. Every eligible word
+// is checked directly up to the model's list of 2^22 cycles, and every window by its ack edges.
+task automatic check_gated_record(input int lane);
+  longint first;
+  longint last;
+  longint words;
+  int windows;
+  int user_words;
+  int sine_window;
+  longint word_cycle;
+  first = model_eligible_cycle(0);
+  last = model_last_eligible_cycle();
+  windows = 0;
+  foreach (u_responder.ack_rise[i])
+    if (u_responder.ack_rise[i] <= last && (i >= u_responder.ack_fall.size() ||
+                                            u_responder.ack_fall[i] > first))
+      windows++;
+
+  words = model_eligible();
+  if (words > 64'd1 << 22) words = 64'd1 << 22;
+  user_words = 0;
+  sine_window = 0;
+  for (longint n = 0; n < words; n++) begin
+    word_cycle = model_eligible_cycle(int'(n));
+    while (sine_window < u_responder.sine_last.size() &&
+           u_responder.sine_last[sine_window] < word_cycle)
+      sine_window++;
+    if (sine_window >= u_responder.sine_first.size() ||
+        u_responder.sine_first[sine_window] > word_cycle)
+      user_words++;
+  end
+  note($sformatf("lane %0d gated record: %0d cal_ack windows from cycle %0d to %0d, %0d user words in the first %0d eligible",
+                 lane, windows, first, last, user_words, words));
+  if (user_words != 0) fail($sformatf("lane %0d: %0d user words in the record", lane, user_words));
+  if (u_responder.unguarded_windows() != 0)
+    fail($sformatf("%0d cal_ack windows break the 16-cycle rule", u_responder.unguarded_windows()));
+  if (windows < int'(model_eligible() / u_responder.gate_window_max))
+    fail($sformatf("lane %0d: the record spans only %0d windows", lane, windows));
+endtask
+
 // residual INL and the floating-point model, through dv/scripts/absolute_levels.py
 task automatic test_abs_acceptance();
   int lanes;
   int first_lane;
   int record_log2;
+  int gated;
   int result;
   int file;
   int status;
@@ -836,14 +881,23 @@ task automatic test_abs_acceptance();
   if (!$value$plusargs("lanes=%d", lanes)) lanes = 2;
   if (!$value$plusargs("first_lane=%d", first_lane)) first_lane = 0;
   if (!$value$plusargs("record_log2=%d", record_log2)) record_log2 = 20;
-  if (!$value$plusargs("dump=%s", path)) path = "build/dv/abs_acceptance/levels.txt";
-  watchdog_limit = cycle + 64'(lanes) * ((64'd9 << record_log2) / 8 + 400_000) + 100_000;
-  note($sformatf("sub-ADCs %0d to %0d, 2^%0d words a record%s", first_lane,
-                 first_lane + lanes - 1, record_log2,
+  if (!$value$plusargs("gated=%d", gated)) gated = int'(test_name == "abs_gated");
+  if (!$value$plusargs("dump=%s", path)) path = $sformatf("build/dv/%s/levels.txt", test_name);
+  watchdog_limit = cycle + 64'(lanes) * ((64'(gated ? 24 : 9) << record_log2) / 8 + 400_000) + 100_000;
+  note($sformatf("sub-ADCs %0d to %0d, 2^%0d words a record%s%s", first_lane,
+                 first_lane + lanes - 1, record_log2, gated ? ", sine gated" : "",
                  record_log2 < 24 ? ", shorter than the 2^24 of make absolute-acceptance" : ""));
   abs_plant(3000, 2000, 1000, 500);
   abs_limits();
   responder_on();
+
+  // windows of 2,000 to 6,000 cycles, with 500 to 4,500 cycles of user signal between them
+  if (gated) begin
+    u_responder.gate_window_min = 2000;
+    u_responder.gate_window_max = 6000;
+    u_responder.gate_gap_min = 500;
+    u_responder.gate_gap_max = 4500;
+  end
   wait_init_done();
   file = $fopen(path, "w");
   if (file == 0) begin
@@ -853,6 +907,7 @@ task automatic test_abs_acceptance();
   for (int lane = first_lane; lane < first_lane + lanes; lane++) begin
     calibrate_absolute(lane, record_log2, result);
     if (result != int'(RESULT_OK)) fail($sformatf("lane %0d: model result %0d", lane, result));
+    if (gated) check_gated_record(lane);
     check_histograms($sformatf("lane %0d", lane));
     reg_write(REG_TABLE_SEL, model_map(lane));
     for (int word = 0; word < int'(TABLE_WORDS); word++) begin
@@ -875,7 +930,8 @@ function automatic bit absolute_test(input string name);
   case (name)
     "abs_one_lane", "abs_curve", "abs_refusals", "abs_ack_glitch", "abs_ack_drop_return",
         "abs_ack_drop", "abs_ack_toggle", "abs_ack_in_clear", "abs_ack_slow_fall",
-        "abs_sampled", "abs_latency", "abs_budget", "abs_acceptance", "abs_curve_reset", "abs_round":
+        "abs_sampled", "abs_latency", "abs_budget", "abs_acceptance", "abs_gated", "abs_curve_reset",
+        "abs_round":
     return 1'b1;
     default: return 1'b0;
   endcase
