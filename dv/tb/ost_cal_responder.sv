@@ -12,7 +12,6 @@ module ost_cal_responder (
     input longint cycle,
     input int level
   );
-  import "DPI-C" function int setup_draw(input int limit);
 
   // front-end behaviour, set by the tests
   bit enabled;
@@ -28,7 +27,9 @@ module ost_cal_responder (
   longint toggle_count;
   longint pulse_length;
 
-  // gated sine: windows and gaps drawn between their bounds, off when gate_window_max is 0
+  // gated sine: windows and gaps drawn between their bounds, off when gate_window_max is 0, from a
+  // generator of its own that the test seeds for each record
+  bit [63:0] gate_state;
   longint gate_window_min;
   longint gate_window_max;
   longint gate_gap_min;
@@ -70,7 +71,8 @@ module ost_cal_responder (
   endfunction
 
   function automatic longint gate_draw(input longint low, input longint high);
-    return low + longint'(setup_draw(int'(high - low + 1)));
+    gate_state = gate_state * 64'd6364136223846793005 + 64'd1442695040888963407;
+    return low + longint'((gate_state >> 33) % 64'(high - low + 1));
   endfunction
 
   function automatic longint ack_edge(input longint switch_cycle);

@@ -891,7 +891,8 @@ task automatic test_abs_acceptance();
   abs_limits();
   responder_on();
 
-  // windows of 2,000 to 6,000 cycles, with 500 to 4,500 cycles of user signal between them
+  // Windows of 2,000 to 6,000 cycles, with 500 to 4,500 cycles of user signal between them. Each
+  // sub-ADC gets windows of its own, as in a round, whether it runs alone or with others.
   if (gated) begin
     u_responder.gate_window_min = 2000;
     u_responder.gate_window_max = 6000;
@@ -905,6 +906,7 @@ task automatic test_abs_acceptance();
     return;
   end
   for (int lane = first_lane; lane < first_lane + lanes; lane++) begin
+    u_responder.gate_state = {32'(seed), 32'(lane)};
     calibrate_absolute(lane, record_log2, result);
     if (result != int'(RESULT_OK)) fail($sformatf("lane %0d: model result %0d", lane, result));
     if (gated) check_gated_record(lane);
