@@ -97,6 +97,7 @@ task automatic abs_plant(input int peak_milli, input int offset_milli, input int
   plant_noise(noise_milli);
   plant_uniform(300_000, 3_800_000);
   golden_multiple = 1000 + setup_draw(1000);
+  void'($value$plusargs("golden_multiple=%d", golden_multiple));
   plant_calibration_sine(2_047_500, OVERDRIVE_MILLI, golden_multiple);
   note($sformatf("calibration sine at frac(%0d x golden ratio) cycles a word", golden_multiple));
 endtask
@@ -825,6 +826,82 @@ task automatic test_abs_budget();
   set_limit(REG_LIM_INL, ABS_LIM_INL);
 endtask
 
+// mean difference of two sub-ADCs' tables at equal plant inputs, in LSB
+function automatic real equal_input_difference(input int first, input int second,
+                                               input int first_entries[4096],
+                                               input int second_entries[4096]);
+  int code[2];
+  int lanes[2];
+  int count;
+  real sum;
+  real input_level;
+  lanes = '{first, second};
+  code = '{0, 0};
+  sum = 0.0;
+  count = 0;
+  for (int step = 0; 150.0 + 0.37 * step < 3945.0; step++) begin
+    input_level = 150.0 + 0.37 * step;
+    for (int i = 0; i < 2; i++)
+      while (code[i] < 4095 && plant_input_level(lanes[i], code[i] + 1) <= input_level) code[i]++;
+    sum += real'(first_entries[code[0]] - second_entries[code[1]]) / 16.0;
+    count++;
+  end
+  return sum / real'(count);
+endfunction
+
+// The offset case of the absolute review on the RTL: sub-ADC 0 is 2 LSB up, and its absolute and
+// relative tables must agree with sub-ADC 1 and with each other. The relative record takes one
+// period of a slow sine, so that the target samples every phase once. The reference histograms of both records still sample a random sub-ADC each word, which moves
+// single entries by over 1 LSB at 2^20 words, so only the mean shift is held to half an LSB,
+// against the 1.9 LSB of the fault.
+task automatic test_abs_review_offset();
+  int record_log2;
+  int result;
+  int difference;
+  int peak;
+  longint sum;
+  real equal_input;
+  int absolute_entries[2][4096];
+  int relative_entries[4096];
+  if (!$value$plusargs("record_log2=%d", record_log2)) record_log2 = 20;
+  watchdog_limit = cycle + 3 * ((64'd9 << record_log2) / 8 + 400_000);
+  abs_plant(3000, 0, 0, 500);
+  plant_offset(0, 2000);
+  abs_limits();
+  responder_on();
+  wait_init_done();
+
+  for (int lane = 0; lane < 2; lane++) begin
+    calibrate_absolute(lane, record_log2, result);
+    if (result != int'(RESULT_OK)) fail($sformatf("sub-ADC %0d: model result %0d", lane, result));
+    for (int code = 0; code < 4096; code++)
+      absolute_entries[lane][code] = model_entry(model_map(lane), code);
+  end
+  equal_input = equal_input_difference(0, 1, absolute_entries[0], absolute_entries[1]);
+
+  // relative round of sub-ADC 0 through the written curve
+  plant_sine_bin(2_047_500, 1_900_000, 1, 16 << record_log2);
+  set_limit(REG_LIM_INL, REL_LIM_INL);
+  calibrate_lane(0, record_log2, random_seed(), result);
+  if (result != int'(RESULT_OK)) fail($sformatf("relative calibration: model result %0d", result));
+  for (int code = 0; code < 4096; code++) relative_entries[code] = model_entry(model_map(0), code);
+  sum = 0;
+  peak = 0;
+  for (int code = 250; code < 3850; code++) begin
+    difference = relative_entries[code] - absolute_entries[0][code];
+    sum += longint'(difference);
+    if (difference < 0) difference = -difference;
+    if (difference > peak) peak = difference;
+  end
+  note($sformatf({"offset case, 2^%0d words: sub-ADCs 0 and 1 differ by %0.3f LSB at equal inputs, ",
+                  "relative minus absolute table of sub-ADC 0 %0.3f LSB mean, %0.3f LSB peak"},
+                 record_log2, equal_input, real'(sum) / 3600.0 / 16.0, real'(peak) / 16.0));
+  if (equal_input > 0.1 || equal_input < -0.1)
+    fail("absolute tables of sub-ADCs 0 and 1 differ at equal inputs");
+  if (sum > 3600 * 8 || sum < -3600 * 8)
+    fail("the relative round moved sub-ADC 0 off its absolute table");
+endtask
+
 // A gated record must span many windows and take no word without the sine. Every eligible word
 // is checked directly up to the model's list of 2^22 cycles, and every window by its ack edges.
 task automatic check_gated_record(input int lane);
@@ -933,7 +1010,7 @@ function automatic bit absolute_test(input string name);
     "abs_one_lane", "abs_curve", "abs_refusals", "abs_ack_glitch", "abs_ack_drop_return",
         "abs_ack_drop", "abs_ack_toggle", "abs_ack_in_clear", "abs_ack_slow_fall",
         "abs_sampled", "abs_latency", "abs_budget", "abs_acceptance", "abs_gated", "abs_curve_reset",
-        "abs_round":
+        "abs_round", "abs_review_offset":
     return 1'b1;
     default: return 1'b0;
   endcase
@@ -956,6 +1033,7 @@ task automatic run_absolute_test();
     "abs_sampled": test_abs_sampled();
     "abs_latency": test_abs_latency();
     "abs_budget": test_abs_budget();
+    "abs_review_offset": test_abs_review_offset();
     default: test_abs_acceptance();
   endcase
 endtask
