@@ -6,6 +6,8 @@
 ABSOLUTE_LANES ?= 16
 ABSOLUTE_RECORD_LOG2 ?= 24
 ABSOLUTE_SEED ?= 1
+# another calibration sine, in multiples of the golden ratio (drawn from the seed when empty)
+ABSOLUTE_GOLDEN_MULTIPLE ?=
 ABSOLUTE_LANE_NUMBERS := $(shell seq 0 $$(($(ABSOLUTE_LANES) - 1)))
 ABSOLUTE_BUILD := $(DV_BUILD)/absolute
 ABSOLUTE_DUMPS := $(foreach lane,$(ABSOLUTE_LANE_NUMBERS),$(ABSOLUTE_BUILD)/lane$(lane)/levels.txt)
@@ -14,18 +16,19 @@ ABSOLUTE_GATED_DUMPS := $(foreach lane,$(ABSOLUTE_LANE_NUMBERS),$(ABSOLUTE_GATED
 
 absolute-acceptance: FORCE
 	rm -rf $(ABSOLUTE_BUILD)
-	$(MAKE) --no-print-directory -k -j$(JOBS) $(ABSOLUTE_DUMPS)
-	$(PYTHON) dv/scripts/absolute_levels.py $(ABSOLUTE_DUMPS)
+	@simulated=0; $(MAKE) --no-print-directory -k -j$(JOBS) $(ABSOLUTE_DUMPS) || simulated=$$?; \
+	  $(PYTHON) dv/scripts/absolute_levels.py $(ABSOLUTE_DUMPS) && exit $$simulated
 
 absolute-acceptance-gated: FORCE
 	rm -rf $(ABSOLUTE_GATED_BUILD)
-	$(MAKE) --no-print-directory -k -j$(JOBS) $(ABSOLUTE_GATED_DUMPS)
-	$(PYTHON) dv/scripts/absolute_levels.py $(ABSOLUTE_GATED_DUMPS)
+	@simulated=0; $(MAKE) --no-print-directory -k -j$(JOBS) $(ABSOLUTE_GATED_DUMPS) || simulated=$$?; \
+	  $(PYTHON) dv/scripts/absolute_levels.py $(ABSOLUTE_GATED_DUMPS) && exit $$simulated
 
-# one simulation a sub-ADC: build folder, test
+# One simulation a sub-ADC: build folder, test. A sub-ADC that misses a limit fails its own
+# simulation but still leaves its dump, so the figures over all of them are printed either way.
 define absolute_lane_rule
 $(1)/lane%/levels.txt:
-	$$(call sim_run,$$(@D),$$(DV_FILE_LISTS),$$(CHECKER_FILES) $$(DV_CPP),ost_tb,$$(ABSOLUTE_SEED),+test=$(2) +seed=$$(ABSOLUTE_SEED) +first_lane=$$* +lanes=1 +record_log2=$$(ABSOLUTE_RECORD_LOG2) +dump=$$@)
+	$$(call sim_run,$$(@D),$$(DV_FILE_LISTS),$$(CHECKER_FILES) $$(DV_CPP),ost_tb,$$(ABSOLUTE_SEED),+test=$(2) +seed=$$(ABSOLUTE_SEED) +first_lane=$$* +lanes=1 +record_log2=$$(ABSOLUTE_RECORD_LOG2) $$(if $$(ABSOLUTE_GOLDEN_MULTIPLE),+golden_multiple=$$(ABSOLUTE_GOLDEN_MULTIPLE)) +dump=$$@)
 	@grep -q "^PASS test=$(2)" $$(@D)/sim.log || { tail -n 20 $$(@D)/sim.log; exit 1; }
 endef
 
