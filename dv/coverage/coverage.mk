@@ -5,8 +5,9 @@ COV_BUILD := $(BUILD)/coverage
 # runs that fail under Verilator alone, reported but not failing the target
 COV_KNOWN_FAILURES := dv/coverage/known_failures.txt
 # The first seed of every top-level test, without the scripts, commits_200 and abs_acceptance, which
-# take five and ten minutes a seed under coverage.
-COV_SKIP := commits_200 abs_acceptance $(DV_SCRIPT_RUNS)
+# take five and ten minutes a seed under coverage, and abs_review_offset, which simulates 3.2 million
+# cycles against the 2.3 million of abs_acceptance.
+COV_SKIP := commits_200 abs_acceptance abs_review_offset $(DV_SCRIPT_RUNS)
 COV_RUNS := $(filter-out $(addsuffix .%,$(COV_SKIP)),\
   $(shell sed -e 's/\#.*//' $(TEST_LIST) | awk 'NF && $$1 !~ /\./ {print $$1 "." $$2}'))
 COV_UNITS := $(UNIT_BENCHES)
