@@ -125,16 +125,17 @@ before their RTL was written, with worked cases in a NumPy re-implementation of 
 == ================================================================ ======== ================================================ ==========================================
 1  Each target was scaled to its own end levels and the curve to    High     The target's levels use the reference's          abs_curve (tables through the written
    the ensemble's. With sub-ADC 0 at +2 LSB offset, absolute                 endpoints and gain, signed, with entries         curve); the offset case on exact
-   tables of sub-ADCs 0 and 1 differ by 2 LSB at every input, and            clamped to 0 to 65535.                           histograms in the model
-   a relative round then moves sub-ADC 0 by 1.9 LSB.
+   tables of sub-ADCs 0 and 1 differ by 2 LSB at every input, and            clamped to 0 to 65535.                           histograms in the model, and on the RTL at
+   a relative round then moves sub-ADC 0 by 1.9 LSB.                                                                          2^20 words for its mean shift
+                                                                                                                              (abs_review_offset)
 2  A sine 2 LSB short of full scale still gets noise counts into    High     AMPLITUDE_LOW when an end bin of either          abs_refusals (a sine 1.5 LSB short of full
    both end bins, passes the empty-bin check and leaves 1.9 LSB of           histogram holds less than LIM_END of the         scale with noise); solve unit bench, each
    residual INL. The reference's end bins were never checked.                record (reset value 0x0140).                     end bin at LIM_END
 3  The residual INL depends on the sine: 0.07 LSB for a continuous  Medium   The interface states the sine and windows that   make absolute-acceptance (0.063 LSB worst
-   incommensurate tone, 0.9 to 2.8 LSB for random phases, short              the figure is measured with. The acceptance      of 16 sub-ADCs at 2^24 words). A gated
-   windows or a tone near a small ratio.                                     test uses that sine, plus one gated case.        record is checked bit for bit
-                                                                                                                              (abs_ack_drop_return), but its residual
-                                                                                                                              INL is not measured.
+   incommensurate tone, 0.9 to 2.8 LSB for random phases, short              the figure is measured with. The acceptance      of 16 sub-ADCs at 2^24 words). With the
+   windows or a tone near a small ratio.                                     test uses that sine, plus one gated case.        record cut into cal_ack windows, make
+                                                                                                                              absolute-acceptance-gated misses the
+                                                                                                                              target (0.407 LSB worst), a known issue.
 4  The guard window assumed zero front-end latency. At 20 cycles    Medium   The interface bounds the offset between          abs_latency (24 cycles with cal_ack
    of latency every window lets user words in and leaves 3.7 LSB             cal_ack edges and the sine's words at 16         delayed to match, and not delayed)
    of error, still accepted.                                                 cycles, and a longer latency delays cal_ack.

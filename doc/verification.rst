@@ -160,7 +160,10 @@ Front end             ``ost_cal_responder`` answers ``cal_req`` after a set dela
                       before the first sine word. It can add a front-end latency with
                       ``cal_ack`` delayed to match or not, a one-cycle glitch, an early drop
                       with or without return, toggling, a pulse inside the clear and a slow
-                      fall.
+                      fall. For a gated record it switches the sine in only during windows
+                      and gaps drawn from a generator of its own, seeded with the seed and
+                      the sub-ADC, with each ``cal_ack`` edge placed anywhere the 16-cycle
+                      rule allows. The sine runs on through the gaps.
 ===================== ======================================================================
 
 Tests
@@ -208,7 +211,21 @@ abs_latency           24 cycles of front-end latency with ``cal_ack`` delayed to
 abs_budget            From the last eligible word to the arming, and to a refusal, with
                       histogram reads back to back
 abs_acceptance        The acceptance checks on 2 sub-ADCs with 2^20-word records
+abs_review_offset     The offset case of the design review at 2^20 words: sub-ADC 0 2 LSB
+                      up, absolute tables of sub-ADCs 0 and 1 within 0.1 LSB of each other
+                      at equal inputs, then a relative round of sub-ADC 0 through the
+                      written curve on one period of a slow sine, whose table must stay
+                      within 0.5 LSB of its absolute one on average over codes 250 to 3849
+abs_gated             The acceptance checks with the sine gated, and the record's words and
+                      windows checked against the sine (``make absolute-acceptance-gated``
+                      only)
 ===================== ======================================================================
+
+abs_review_offset measured 0.042 LSB between sub-ADCs 0 and 1 at equal inputs and a mean shift of
+-0.026 LSB, against 2 LSB and 1.9 LSB in the failing case. Single entries of the relative table
+still differ from the absolute ones by up to 1.6 LSB, because the reference histograms of both
+records sample a random sub-ADC each word. The review's limit of 0.25 LSB on every entry is
+therefore checked on exact histograms in the model (abs_curve), not on the RTL.
 
 Acceptance
 ----------
@@ -243,6 +260,44 @@ bit for bit, and the run takes about half an hour with two simulations at a time
 ``abs_budget`` measured 11,071 cycles from the last eligible word to the arming, curve pass
 included, and 6,681 cycles to an INL_LIMIT refusal, with histogram reads back to back (one every
 16 cycles during the solve), against 16,384.
+
+Gated record
+------------
+
+In the oscilloscope the calibration sine is switched in only during holdoff, so a record is
+normally taken in many windows of ``cal_ack``. ``make absolute-acceptance-gated`` calibrates the
+same 16 sub-ADCs with the sine gated. Each window lasts 2,000 to 6,000 cycles and each gap of user
+signal 500 to 4,500 cycles, and ``cal_ack`` rises 0 to 16 cycles before a window's first sine word
+and falls 0 to 15 cycles after its last. The calibration sine runs on through the gaps, as a
+free-running oscillator does. A 2^24-word record then spans about 4,200 windows (4,193 to 4,266
+for seed 1). The test (abs_gated) checks that the first 2^22 eligible words of each record are
+sine words, which is as many as the model keeps the cycles of, that the guarded span of every
+window lies within the sine, and that the record spans at least one window for every 6,000
+eligible words. The script and its limits are those of the continuous run.
+
+==================================== ============= =========== =========================
+Run                                  Residual INL  Model       Target
+==================================== ============= =========== =========================
+``make absolute-acceptance-gated``   0.407 LSB     0.040 LSB   0.25 LSB, 1/16 LSB
+(16 sub-ADCs, 2^24 words)
+==================================== ============= =========== =========================
+
+The gated run misses the residual INL target on 3 of the 16 sub-ADCs (0.407, 0.261 and 0.257 LSB,
+with a median of 0.165 LSB over the 16), while every table matched the model bit for bit and the
+floating-point model agrees. The run took about an hour with two simulations at a time.
+
+The error comes from the phase of the sine, not from the block. The eligible words of a window end
+part of the way through a cycle of the sine as a sub-ADC sees it, and that part cycle adds counts
+over a wide range of codes. Because the window lengths are unrelated to the sine, these part cycles
+add up in the cumulative histogram as a random walk over the roughly 4,200 windows, whereas one
+long window samples the phase evenly. The sine of seed 1 (m = 1385) runs at 0.977 cycles a word,
+so each sub-ADC sees it at 0.023 cycles a sample and a part cycle holds up to 44 samples. The
+resulting error is smooth over the codes, 0.025 to 0.244 LSB rms, and differs from one sub-ADC's
+windows to the next. The guard window only shortens each window by 33 words and plays no further
+part. A sine at m = 1 (0.618 cycles a word), whose phase steps fill a cycle evenly within a few
+samples, gives 0.102 LSB on sub-ADC 15 and 0.095 LSB on sub-ADC 4 with the same windows
+(``make build/dv/absolute-gated/lane15/levels.txt ABSOLUTE_GOLDEN_MULTIPLE=1``, and likewise
+``lane4``).
 
 Unit benches
 ============
@@ -667,6 +722,6 @@ figure.
 Outside the continuous-integration run
 ======================================
 
-The full-length acceptance runs (``make absolute-acceptance``, ``make spurs-acceptance`` and
-``make spurs-margin``) and the layout sign-off (``make pnr``) take from minutes to half an hour each
-and run outside the continuous-integration run.
+The full-length acceptance runs (``make absolute-acceptance``, ``make absolute-acceptance-gated``,
+``make spurs-acceptance`` and ``make spurs-margin``) and the layout sign-off (``make pnr``) take from
+minutes to an hour each and run outside the continuous-integration run.

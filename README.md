@@ -77,6 +77,7 @@ and BC (FF, 0.77 V, 25 C) corners, with the same 50 ps.
 | The same under random broadband input, at the default 2^32-word record | Bit-exact model on histograms drawn from the plant's code probabilities, 100 random plants: largest spur worst 22.5 dB, median 30.5 dB, summed spur power worst 24.3 dB, median 31.3 dB (over 1,000 plants the worst is 22.4 dB) | `make spurs-margin` |
 | Absolute: residual INL at most 0.25 LSB outside the outer 2% of codes, 2^24 samples a lane, 0.5 LSB noise | 0.063 LSB on the worst of 16 sub-ADCs, every table bit for bit against the model | `make absolute-acceptance` |
 | Absolute: NumPy floating-point model of the levels within 1/16 LSB of the RTL | 0.038 LSB | `make absolute-acceptance` |
+| Absolute, with the sine switched in only in cal_ack windows as during holdoff: residual INL at most 0.25 LSB, NumPy model within 1/16 LSB | Missed: 0.407 LSB on the worst of 16 sub-ADCs (3 of 16 over 0.25 LSB, median 0.165 LSB), each 2^24-word record in about 4,200 windows of 2,000 to 6,000 cycles; NumPy model within 0.040 LSB, every table bit for bit against the model | `make absolute-acceptance-gated` |
 | Refusals: locked tone, small amplitude, hard clipping, missing code, non-monotonic result, reset during a build, each leaving map and tables unchanged with its own code | Each refused with its own code and the map and every live table read back unchanged, in relative and absolute mode | `make test` (refusals, abs_refusals) |
 | Solve within 16,384 cycles a sub-ADC after accumulation | Relative: about 10,450 cycles with the host slot, at most 11,455 with random stalls. Absolute: 11,071 cycles to the arming, curve pass included, with histogram reads back to back | `make unit-solve`, `make test` (abs_budget) |
 | Host reads any table or histogram while samples stream, factory load, revert | Every window read against the model and within its bound, spare writes in all six states, reverts and back | `make test` (hist_reads, spare_access, identity_commits, host_commit) |
@@ -162,9 +163,9 @@ Tool versions, and which tool runs each step, are given in `tools/README.rst`.
 |---|---|
 | The RTL spur run uses a deterministic comb input at 2^20-word records | Random broadband input needs records near the default, because the reference takes one of the 16 samples of each word and its histogram carries about 2 LSB of sampling noise at 2^20 words. The same round on the RTL under random broadband input falls -1.1 dB (`make spurs-acceptance SPUR_INPUT=uniform`), as the model predicts at that record. The simulator reaches 2^25-word records in 2 hours, and the model's word history limits the run to 2^20 words. The figure under random broadband input at the default record comes from the bit-exact model (`make spurs-margin`). |
 | A record takes 7.5 s a sub-ADC at the default length | 2^32 words is the default because 2^30 left one random plant in 1,000 at 19.96 dB. Shorter records can be programmed and lose spur reduction as the table above shows. |
-| A gated absolute record's residual INL is not measured | The acceptance sine is continuous and each record is taken in one cal_ack window. Records cut into windows are checked bit for bit against the model (abs_ack_drop_return) but not for their INL. |
+| The gated absolute acceptance misses 0.25 LSB | With each record cut into about 4,200 cal_ack windows, the residual INL is 0.407 LSB on the worst of 16 sub-ADCs. Each window ends part of the way through a cycle of the sine as the sub-ADC sees it, and with window lengths unrelated to the sine these part cycles add up in the cumulative histogram as a random walk. The acceptance sine (0.977 cycles a word for seed 1) is seen at 0.023 cycles a sample, so a part cycle holds up to 44 samples. The tables match the model bit for bit, so the block computes what the specification says. *Ostrich-CAL verification*, section *Gated record*, gives the figures. |
 | A front end that breaks the 16-cycle cal_ack rule is not detected | abs_latency shows that 24 cycles of undelayed latency let 8 user words into each window and move the table by up to 2.1 LSB, and the calibration is still accepted. |
-| The design review's offset case runs on exact histograms | The 2 LSB offset case of the absolute review is checked in the model, because 2^17-word records on the RTL leave several LSB of reference sampling noise in relative mode. |
+| The design review's offset case is checked on the RTL only on average | abs_review_offset runs it on the RTL at 2^20 words. Sub-ADCs 0 and 1 agree within 0.042 LSB at equal inputs, and the relative round moves sub-ADC 0 by -0.026 LSB on average, but single entries differ by up to 1.6 LSB, because the reference histograms of both records sample a random sub-ADC each word. The 0.25 LSB limit on every entry is checked on exact histograms in the model (abs_curve). |
 | Formal proofs leave parts out | The solver and build, overrange handling, the LFSR and taps, the guard window, window reads that meet a clear and production sizes are not in the proofs. The histogram sum is proven directly at 4-bit codes and through the per-bin count at 6-bit codes. *Ostrich-CAL verification*, section *Formal*, lists what each proof covers. |
 | reset_phases fails under Verilator | In the coverage run a STATUS read set up at the end of the first record never completes (cycle 33036, from a random or a zero start), and every later register access hangs too. The test passes in the simulator, and the cause is not found, so a hang of the APB register path is not ruled out. The run is listed in `dv/coverage/known_failures.txt`, reported by `make coverage` but not failing it. |
 | init_commands assumes the production sweep | It is not run at the small size, because it expects a 2,048-cycle init sweep. |
