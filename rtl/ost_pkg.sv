@@ -32,6 +32,9 @@ package ost_pkg;
   // correction path
   localparam int unsigned WRITE_FENCE = 4;
   localparam int unsigned SOLVE_HOST_PERIOD = 16;
+  // quiet cycles between the end of a clear and the next one, so a window read waiting for the
+  // first takes its slot and completes
+  localparam int unsigned CLEAR_SPACING = 4;
 
   // reset values
   localparam logic [LFSR_W-1:0] LFSR_SEED_RESET = 16'hACE1;

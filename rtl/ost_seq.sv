@@ -36,6 +36,7 @@ module ost_seq #(
   localparam int unsigned TIMEOUT_W = $bits(cfg.ack_timeout);
   localparam int unsigned WINDOW = 2 * ACK_GUARD;
   localparam int unsigned RUN_W = $clog2(WINDOW + 1);
+  localparam int unsigned QUIET_W = $clog2(CLEAR_SPACING + 1);
 
   // calibration steps, several per reported state
   typedef enum logic [3:0] {
@@ -71,6 +72,7 @@ module ost_seq #(
   logic [SPAN_W-1:0] span_low_q;
   logic [SPAN_W-1:0] span_high_q;
   logic [TABLE_W-1:0] current_table_q;
+  logic [QUIET_W-1:0] clear_quiet_q;
 
   // next enabled lane, registered because the lane never changes near its use
   logic [LANE_W-1:0] next_lane_q;
@@ -318,7 +320,8 @@ module ost_seq #(
       end
       // a clear left running by a calibration reset is never restarted
       STEP_PREPARE: begin
-        if (spare_free_for_record && !hist_ctrl.clear_busy) begin
+        if (spare_free_for_record && !hist_ctrl.clear_busy &&
+            clear_quiet_q == QUIET_W'(CLEAR_SPACING)) begin
           step_d = STEP_CLEAR;
         end
       end
@@ -403,6 +406,15 @@ module ost_seq #(
       touched_q <= touched_d;
       // an ACK_TIMEOUT in PREPARE moves on to the next lane in PREPARE, which must start afresh
       pulse_q   <= step_d != step_q || finish;
+    end
+  end
+
+  // clear spacing
+  always_ff @(posedge clk) begin
+    if (!rst_n || hist_ctrl.clear_busy) begin
+      clear_quiet_q <= '0;
+    end else if (clear_quiet_q != QUIET_W'(CLEAR_SPACING)) begin
+      clear_quiet_q <= clear_quiet_q + 1'b1;
     end
   end
 
