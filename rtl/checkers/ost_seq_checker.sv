@@ -68,6 +68,9 @@ module ost_seq_checker #(
 
   // handshake model
   logic [WINDOW-2:0] ack_history_q;
+
+  // cycles since the histograms left the init sweep or a clear
+  int unsigned quiet_q;
   logic cal_req_q;
   logic cal_ack_q;
   logic requested_q;
@@ -292,6 +295,19 @@ module ost_seq_checker #(
   no_clear_in_curve :
   assert property (@(posedge clk) disable iff (!rst_n)
       clear |-> !solve_pending_q && !build_pending_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear_busy) begin
+      quiet_q <= 0;
+    end else if (quiet_q < CLEAR_SPACING) begin
+      quiet_q <= quiet_q + 1;
+    end
+  end
+
+  // a window read that waited for one clear completes before the next
+  clear_spaced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear |-> quiet_q >= CLEAR_SPACING);
 
   curve_clear_when_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
