@@ -155,3 +155,27 @@ before their RTL was written, with worked cases in a NumPy re-implementation of 
 11 The accuracy budget understated the cosine term and left out     Low      Budget corrected: about 0.052 LSB worst case     make absolute-acceptance (NumPy model
    the endpoint term.                                                        against 1/16.                                    within 0.038 LSB)
 == ================================================================ ======== ================================================ ==========================================
+
+Review of the clear spacing
+===========================
+
+The spacing between histogram clears was added after a formal proof of the histogram window's bound failed. The fault and the changed plan were then reviewed against the requirements.
+
+== ================================================================ ======== ================================================ ==========================================
+#  Failing case                                                     Severity Fix                                              Covered by
+== ================================================================ ======== ================================================ ==========================================
+1  A window read waiting in a clear took its slot in the first      High     The scheduler starts a clear only after the      Formal task feed:clear_read; seq checker
+   cycle after it and was killed by the next calibration's clear             histograms have been out of the init sweep and   clear_spaced
+   pulse in the cycle after that. Absolute calibrations with                 any clear for 4 cycles. A read that waited has
+   ACK_TIMEOUT shorter than the clear (cal_ack stuck) start clear            answered by then.
+   after clear, so with CONTINUOUS the read never completed and the
+   host could not write STOP.
+2  With 4 quiet cycles the read answers in the fourth and pready    Low      The interface states the slot as the first cycle Formal task feed:clear_read
+   comes in the first cycle of the next clear, so the sentence that          after the sweep or clear and the answer 3 cycles
+   the read completes before the next clear was wrong, and two               later, before the next clear starts. The spacing
+   sections gave different slot cycles for a read waiting for the            is the minimum, not widened.
+   init sweep.
+3  A calibration reset whose command cycle is the first CLEAR cycle Low      The clear starts and runs to its end, and        None yet
+   could either suppress the clear pulse or let the clear run. The           RESET_ABORT is recorded, as for any calibration
+   two leave different histograms and counts.                                shown in CLEAR.
+== ================================================================ ======== ================================================ ==========================================

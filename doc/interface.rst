@@ -65,7 +65,8 @@ following cycle. It aborts any accumulation, solve or build, and records RESET_A
 word. An armed commit whose word has not been selected
 is disarmed. The spare is then classified by its content: a build result (in BUILD, READY or ARMED)
 becomes FREE, a revert returns to PREVIOUS and a host load to HOST. A commit whose word was selected
-completes. A histogram clear that has started runs to its end. A curve pass that has started runs
+completes. A histogram clear that has started runs to its end, and so does a clear whose first
+cycle is the command cycle of the calibration reset. A curve pass that has started runs
 to its end, and the next calibration starts after it. The map, the tables, the correction path, the registers, the counters and the
 histogram contents are otherwise untouched. A calibration reset in the cycle of the build's claim
 wins, so the claim is not made and the spare keeps its state.
@@ -428,7 +429,11 @@ this: it is one of the words presented within the 24 cycles before the read comp
 and in absolute mode a word that was not eligible costs nothing. During a solve it takes one slot in every 16
 cycles. A read completes within 24 cycles of its access phase, unless it meets the init sweep or a
 histogram clear. A read that meets a clear waits for its end and completes within 2,072 cycles of
-its access phase.
+its access phase. A read waiting for the init sweep or a clear takes its slot in the first cycle
+after it and has answered 3 cycles later. The scheduler starts a clear only after the histograms
+have been out of the init sweep and out of any clear for 4 cycles, so that such a read has answered
+before the next clear starts. Without this spacing, absolute calibrations that time out during
+their clears (``cal_ack`` stuck) would start clear after clear and hold the read without bound.
 
 Register map
 ============
