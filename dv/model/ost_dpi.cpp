@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstdint>
+#include <vector>
 
 #include "ost_model.h"
 #include "ost_plant.h"
@@ -14,6 +15,7 @@ ost::Plant plant;
 ost::Model model;
 ost::Random setup_random(1);
 ost::Random traffic_random(2);
+std::vector<ost::Register> registers = ost::register_map(ost::kModelLanes, 12, 32);
 std::array<uint16_t, ost::kModelLanes> sampled_code{};
 uint16_t sampled_overrange = 0;
 
@@ -27,6 +29,23 @@ extern "C" {
 void model_configure(int lanes, int code_width) {
   plant.configure(lanes, code_width);
   model.configure(lanes, code_width);
+}
+
+// histogram bins of a build with bins narrower than 32 bits
+void model_bin_width(int bin_width) { model.set_bin_width(bin_width); }
+
+// register map at the build's sizes
+void model_register_map(int lanes, int code_width, int bin_width) {
+  registers = ost::register_map(lanes, code_width, bin_width);
+}
+int model_register_count() { return static_cast<int>(registers.size()); }
+int model_register_offset(int index) { return static_cast<int>(registers[index].offset); }
+int model_register_access(int index) { return registers[index].access; }
+int model_register_reset(int index) { return static_cast<int>(registers[index].reset); }
+int model_register_fields(int index) { return static_cast<int>(registers[index].fields); }
+int model_register_stored(int index) { return static_cast<int>(registers[index].stored); }
+int model_register_refused(int offset, int value) {
+  return ost::register_refused(static_cast<uint32_t>(offset), static_cast<uint32_t>(value)) ? 1 : 0;
 }
 
 // plant

@@ -11,7 +11,6 @@ namespace {
 constexpr int64_t kEntryMax = 65535;
 constexpr int64_t kWidthMax = (int64_t{1} << 17) - 1;
 constexpr uint32_t kFractionMax = (1u << kFractionBits) - 1;
-constexpr uint32_t kBinMax = 0xFFFFFFFFu;
 
 int64_t clamp64(int64_t value, int64_t low, int64_t high) {
   return std::min(std::max(value, low), high);
@@ -55,12 +54,102 @@ int32_t curve_entry(const std::vector<int32_t>& curve, bool curve_valid, int j, 
   return static_cast<int32_t>(clamp64(floor_half(value + 1), 0, kEntryMax));
 }
 
+std::vector<Register> register_map(int lanes, int code_width, int bin_width) {
+  const uint32_t lane_mask = (1u << lanes) - 1;
+  const uint32_t span_mask = (2u << code_width) - 1;
+  uint32_t order[2] = {0, 0};
+  uint32_t order_fields[2] = {0, 0};
+  for (int slot = 0; slot < lanes; ++slot) {
+    order[slot / 8] |= static_cast<uint32_t>(slot) << (4 * (slot % 8));
+    order_fields[slot / 8] |= 0xFu << (4 * (slot % 8));
+  }
+  std::vector<Register> map = {
+      {0x000, kRegisterReadOnly, 0x4F535443, 0xFFFFFFFF, 0},
+      {0x004, kRegisterReadOnly,
+       static_cast<uint32_t>(lanes | (code_width << 8) | ((lanes + 1) << 16) | (bin_width << 24)),
+       0x3FFFFFFF, 0},
+      {0x008, kRegisterAction, 0, 0x114, 0x114},
+      {0x00C, kRegisterReadWrite, lane_mask, lane_mask, lane_mask},
+      {0x010, kRegisterReadWrite, 32, 0x3F, 0x3F},
+      {0x014, kRegisterReadWrite, 0xACE1, 0xFFFF, 0xFFFF},
+      {0x018, kRegisterReadWrite, order[0], order_fields[0], order_fields[0]},
+      {0x01C, kRegisterReadWrite, order[1], order_fields[1], order_fields[1]},
+      {0x020, kRegisterReadOnly, order[0], order_fields[0], 0},
+      {0x024, kRegisterReadOnly, order[1], order_fields[1], 0},
+      {0x028, kRegisterReadWrite, 0, 0x1, 0x1},
+      {0x02C, kRegisterReadWrite, 0, 0xFFFFFFFF, 0xFFFFFFFF},
+      {0x030, kRegisterReadWrite, 0x01000000, 0xFFFFFFFF, 0xFFFFFFFF},
+      {0x040, kRegisterReadWrite, 0x0010, 0xFFFF, 0xFFFF},
+      {0x044, kRegisterReadWrite, 1u << (code_width - 4), span_mask, span_mask},
+      {0x048, kRegisterReadWrite, 0x0800, 0xFFFF, 0xFFFF},
+      {0x04C, kRegisterReadWrite, 1, 0xFFFFFFFF, 0xFFFFFFFF},
+      {0x050, kRegisterReadWrite, 0x0080, 0xFFFF, 0xFFFF},
+      {0x054, kRegisterReadWrite, 0x0004, 0xFFFF, 0xFFFF},
+      {0x058, kRegisterReadWrite, 0x0040, 0xFFFF, 0xFFFF},
+      {0x05C, kRegisterReadWrite, 0x0140, 0xFFFF, 0xFFFF},
+      {0x060, kRegisterAction, 0, 0, 0},
+      {0x064, kRegisterReadOnly, 0, 0x10F, 0},
+      {0x070, kRegisterReadOnly, static_cast<uint32_t>(lanes) << 16, 0xFF1F7FFF, 0},
+      {0x074, kRegisterReadOnly, 0, 0x3, 0},
+      {0x090, kRegisterReadOnly, 0, 0xFFFF, 0},
+      {0x0C0, kRegisterReadOnly, 0, 0xFFFFFFFF, 0},
+      {0x0C4, kRegisterReadOnly, 0, 0xFFFF, 0},
+      {0x0C8, kRegisterReadOnly, 0, 0xFFFFFFFF, 0},
+      {0x0CC, kRegisterReadOnly, 0, 0xFFFF, 0},
+      {0x0D0, kRegisterReadOnly, 0, 0xFFFFFFFF, 0},
+      {0x0D4, kRegisterReadOnly, 0, 0xFFFF, 0},
+      {0x0D8, kRegisterReadOnly, 0, 0xFFFFFFFF, 0},
+      {0x0DC, kRegisterReadOnly, 0, 0x1, 0},
+      {0x0E0, kRegisterReadOnly, 0, 0xFFFFFFFF, 0},
+      {0x0E4, kRegisterReadOnly, 0, 0x1, 0},
+      {0x0E8, kRegisterReadOnly, 0, 0xFFFFFFFF, 0},
+      {0x0EC, kRegisterReadOnly, 0, 0x1, 0},
+      {0x0F0, kRegisterClear, 0, 0x3F, 0},
+      {0x0F4, kRegisterReadWrite, 0, 0x3F, 0x3F},
+      {0x0F8, kRegisterReadOnly, 0, 0x3F, 0},
+      {0x100, kRegisterReadWrite, 0, 0x1, 0x1},
+      {0x104, kRegisterReadWrite, 0, 0x1F, 0x1F},
+  };
+
+  // map and lane generations of the sub-ADCs the build has
+  for (int r = 0; r < 4; ++r) {
+    Register reg = {static_cast<uint32_t>(0x080 + 4 * r), kRegisterReadOnly, 0, 0, 0};
+    for (int j = 0; j < 4; ++j) {
+      if (4 * r + j >= lanes) continue;
+      reg.reset |= static_cast<uint32_t>(4 * r + j) << (8 * j);
+      reg.fields |= 0x1Fu << (8 * j);
+    }
+    map.push_back(reg);
+  }
+  for (int r = 0; r < 8; ++r) {
+    Register reg = {static_cast<uint32_t>(0x0A0 + 4 * r), kRegisterReadOnly, 0, 0, 0};
+    if (2 * r < lanes) reg.fields |= 0xFFFF;
+    if (2 * r + 1 < lanes) reg.fields |= 0xFFFF0000;
+    map.push_back(reg);
+  }
+  return map;
+}
+
+bool register_refused(uint32_t offset, uint32_t value) {
+  switch (offset) {
+    case 0x008: return (value & 0x9) == 0x9;
+    case 0x010: return (value & 0x3F) < 10 || (value & 0x3F) > 32;
+    case 0x014: return (value & 0xFFFF) == 0;
+    case 0x104: return (value & 0x1F) > 16;
+    default: return false;
+  }
+}
+
 Model::Model() { reset(); }
 
 void Model::configure(int lanes, int code_width) {
   lanes_ = std::clamp(lanes, 2, kModelLanes);
   codes_ = std::clamp(1 << code_width, 4, kEntries);
   reset();
+}
+
+void Model::set_bin_width(int bin_width) {
+  bin_max_ = bin_width >= 32 ? 0xFFFFFFFFu : (1u << std::max(bin_width, 1)) - 1;
 }
 
 void Model::reset() {
@@ -93,6 +182,7 @@ void Model::reset() {
   ack_last_ = -1;
   queue_.clear();
   limits_ = Limits();
+  limits_.min_span = static_cast<uint32_t>(codes_ / 16);
   hist_t_.fill(0);
   hist_r_.fill(0);
   stats_ = Stats();
@@ -311,7 +401,7 @@ int Model::command_discard() {
 }
 
 int Model::command_commit(int lane, int policy, int64_t arm_cycle, uint32_t timeout) {
-  if (armed_.active) return kCommandNotAllowed;
+  if (armed_.active || lane < 0 || lane >= lanes_) return kCommandNotAllowed;
   const bool from_host = spare_state_ == kSpareHost;
   const bool from_ready = spare_state_ == kSpareReady && spare_lane_ == lane;
   if (!from_host && !from_ready) return kCommandNotAllowed;
@@ -359,7 +449,7 @@ bool Model::accumulate(uint64_t record_index, int record_log2, int target, uint1
     const int target_code = word.code[target];
     const int reference_code = word.code[reference];
     ++stats_.eligible;
-    if (hist_t_[target_code] != kBinMax && hist_r_[reference_code] != kBinMax) {
+    if (hist_t_[target_code] != bin_max_ && hist_r_[reference_code] != bin_max_) {
       ++hist_t_[target_code];
       ++hist_r_[reference_code];
       ++stats_.accepted;
@@ -669,7 +759,7 @@ bool Model::accumulate_absolute(uint64_t record_index, int record_log2, int targ
       ++stats_.eligible;
       last_eligible_cycle_ = word.cycle;
       if (eligible_cycles_.size() < (size_t{1} << 22)) eligible_cycles_.push_back(word.cycle);
-      if (hist_t_[target_code] != kBinMax && hist_r_[reference_code] != kBinMax) {
+      if (hist_t_[target_code] != bin_max_ && hist_r_[reference_code] != bin_max_) {
         ++hist_t_[target_code];
         ++hist_r_[reference_code];
         ++stats_.accepted;

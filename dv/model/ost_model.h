@@ -121,6 +121,27 @@ uint32_t match_fraction(uint64_t num, uint64_t reference_bin);
 int32_t curve_entry(const std::vector<int32_t>& curve, bool curve_valid, int j, uint32_t f,
                     int codes = kEntries);
 
+// register map of the interface reference at a build's sizes
+enum RegisterAccess {
+  kRegisterReadWrite = 0,
+  kRegisterReadOnly = 1,
+  kRegisterAction = 2,
+  kRegisterClear = 3,
+};
+
+struct Register {
+  uint32_t offset;
+  int access;
+  uint32_t reset;   // value once the init sweep has ended, with no word taken and cal_ack low
+  uint32_t fields;  // bits that can read 1
+  uint32_t stored;  // bits that a write keeps
+};
+
+std::vector<Register> register_map(int lanes, int code_width, int bin_width);
+
+// a field value that a write must end with PSLVERR, START left to the scheduler
+bool register_refused(uint32_t offset, uint32_t value);
+
 // absolute mode arithmetic, numerics section Absolute mode
 constexpr int kGuardCycles = 16;
 constexpr int kHistogramDelay = 18;
@@ -138,8 +159,10 @@ class Model {
 
   // sizes of the build under test, kept over resets
   void configure(int lanes, int code_width);
+  void set_bin_width(int bin_width);
   int lanes() const { return lanes_; }
   int codes() const { return codes_; }
+  uint32_t bin_max() const { return bin_max_; }
 
   // block reset and init sweep
   void reset();
@@ -279,6 +302,7 @@ class Model {
 
   int lanes_ = kModelLanes;
   int codes_ = kEntries;
+  uint32_t bin_max_ = 0xFFFFFFFFu;
   std::array<std::array<uint16_t, kEntries>, kTables> tables_{};
   std::array<int, kModelLanes> map_{};
   int spare_ = kModelLanes;

@@ -640,7 +640,57 @@ void absolute_plant_cases() {
 
 }  // namespace
 
+uint32_t find_reset(const std::vector<ost::Register>& map, uint32_t offset, bool fields) {
+  for (const ost::Register& reg : map)
+    if (reg.offset == offset) return fields ? reg.fields : reg.reset;
+  return 0xDEADBEEF;
+}
+
+void register_cases() {
+  // production and small build
+  const std::vector<ost::Register> full = ost::register_map(16, 12, 32);
+  const std::vector<ost::Register> small = ost::register_map(4, 6, 32);
+  CHECK_EQ(full.size(), 55u);
+  CHECK_EQ(find_reset(full, 0x004, false), 0x20110C10);
+  CHECK_EQ(find_reset(small, 0x004, false), 0x20050604);
+  CHECK_EQ(find_reset(full, 0x01C, false), 0xFEDCBA98);
+  CHECK_EQ(find_reset(small, 0x018, false), 0x3210);
+  CHECK_EQ(find_reset(small, 0x01C, true), 0);
+  CHECK_EQ(find_reset(full, 0x08C, false), 0x0F0E0D0C);
+  CHECK_EQ(find_reset(small, 0x080, false), 0x03020100);
+  CHECK_EQ(find_reset(small, 0x084, true), 0);
+  CHECK_EQ(find_reset(small, 0x0A4, true), 0xFFFFFFFF);
+  CHECK_EQ(find_reset(small, 0x0A8, true), 0);
+  CHECK_EQ(find_reset(small, 0x044, false), 4);
+  CHECK_EQ(find_reset(small, 0x044, true), 0x7F);
+  CHECK_EQ(find_reset(full, 0x070, false), 0x00100000);
+  CHECK_EQ(find_reset(small, 0x00C, false), 0xF);
+
+  // refused field values
+  CHECK_EQ(ost::register_refused(0x010, 9), true);
+  CHECK_EQ(ost::register_refused(0x010, 0xFFFFFFE0 | 32), false);
+  CHECK_EQ(ost::register_refused(0x010, 33), true);
+  CHECK_EQ(ost::register_refused(0x014, 0xFFFF0000), true);
+  CHECK_EQ(ost::register_refused(0x104, 16), false);
+  CHECK_EQ(ost::register_refused(0x104, 0xE0 | 17), true);
+  CHECK_EQ(ost::register_refused(0x008, 0x9), true);
+  CHECK_EQ(ost::register_refused(0x008, 0x8), false);
+
+  // a narrow bin saturates and the word goes into neither histogram
+  ost::Model model;
+  model.set_bin_width(3);
+  std::array<uint16_t, ost::kModelLanes> codes{};
+  codes.fill(40);
+  for (int n = 0; n < 16; ++n) model.take(2048 + n, codes, 0, false);
+  CHECK_EQ(model.accumulate(0, 4, 2, 0xACE1), true);
+  CHECK_EQ(model.hist_bin(0, 40), 7);
+  CHECK_EQ(model.hist_bin(1, 40), 7);
+  CHECK_EQ(model.stats().accepted, 7);
+  CHECK_EQ(model.stats().eligible, 16);
+}
+
 int main() {
+  register_cases();
   lfsr_cases();
   fraction_cases();
   curve_cases();
