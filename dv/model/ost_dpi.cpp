@@ -16,6 +16,7 @@ ost::Model model;
 ost::Random setup_random(1);
 ost::Random traffic_random(2);
 std::vector<ost::Register> registers = ost::register_map(ost::kModelLanes, 12, 32);
+int register_lanes = ost::kModelLanes;
 std::array<uint16_t, ost::kModelLanes> sampled_code{};
 uint16_t sampled_overrange = 0;
 
@@ -37,6 +38,7 @@ void model_bin_width(int bin_width) { model.set_bin_width(bin_width); }
 // register map at the build's sizes
 void model_register_map(int lanes, int code_width, int bin_width) {
   registers = ost::register_map(lanes, code_width, bin_width);
+  register_lanes = lanes;
 }
 int model_register_count() { return static_cast<int>(registers.size()); }
 int model_register_offset(int index) { return static_cast<int>(registers[index].offset); }
@@ -45,7 +47,10 @@ int model_register_reset(int index) { return static_cast<int>(registers[index].r
 int model_register_fields(int index) { return static_cast<int>(registers[index].fields); }
 int model_register_stored(int index) { return static_cast<int>(registers[index].stored); }
 int model_register_refused(int offset, int value) {
-  return ost::register_refused(static_cast<uint32_t>(offset), static_cast<uint32_t>(value)) ? 1 : 0;
+  return ost::register_refused(static_cast<uint32_t>(offset), static_cast<uint32_t>(value),
+                               register_lanes)
+             ? 1
+             : 0;
 }
 
 // plant

@@ -130,12 +130,13 @@ std::vector<Register> register_map(int lanes, int code_width, int bin_width) {
   return map;
 }
 
-bool register_refused(uint32_t offset, uint32_t value) {
+// TABLE_SEL takes the tables the build has, 0 to LANES
+bool register_refused(uint32_t offset, uint32_t value, int lanes) {
   switch (offset) {
     case 0x008: return (value & 0x9) == 0x9;
     case 0x010: return (value & 0x3F) < 10 || (value & 0x3F) > 32;
     case 0x014: return (value & 0xFFFF) == 0;
-    case 0x104: return (value & 0x1F) > 16;
+    case 0x104: return (value & 0x1F) > static_cast<uint32_t>(lanes);
     default: return false;
   }
 }

@@ -140,7 +140,7 @@ struct Register {
 std::vector<Register> register_map(int lanes, int code_width, int bin_width);
 
 // a field value that a write must end with PSLVERR, START left to the scheduler
-bool register_refused(uint32_t offset, uint32_t value);
+bool register_refused(uint32_t offset, uint32_t value, int lanes = kModelLanes);
 
 // absolute mode arithmetic, numerics section Absolute mode
 constexpr int kGuardCycles = 16;

@@ -673,6 +673,8 @@ void register_cases() {
   CHECK_EQ(ost::register_refused(0x014, 0xFFFF0000), true);
   CHECK_EQ(ost::register_refused(0x104, 16), false);
   CHECK_EQ(ost::register_refused(0x104, 0xE0 | 17), true);
+  CHECK_EQ(ost::register_refused(0x104, 4, 4), false);
+  CHECK_EQ(ost::register_refused(0x104, 5, 4), true);
   CHECK_EQ(ost::register_refused(0x008, 0x9), true);
   CHECK_EQ(ost::register_refused(0x008, 0x8), false);
 
