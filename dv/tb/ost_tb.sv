@@ -2,7 +2,8 @@
 // Register reads return whole words and each test checks only the fields it is about.
 module ost_tb #(
     parameter int unsigned LANES  = ost_pkg::LANES,
-    parameter int unsigned CODE_W = ost_pkg::CODE_W
+    parameter int unsigned CODE_W = ost_pkg::CODE_W,
+    parameter int unsigned BIN_W  = ost_pkg::BIN_W
 );
   import ost_pkg::*;
   import ost_tb_pkg::*;
@@ -46,7 +47,8 @@ module ost_tb #(
 `ifndef OST_NETLIST
   #(
       .LANES (LANES),
-      .CODE_W(CODE_W)
+      .CODE_W(CODE_W),
+      .BIN_W (BIN_W)
   )
 `endif
   u_dut (
@@ -754,11 +756,14 @@ module ost_tb #(
   `include "ost_tb_tests.svh"
   `include "ost_tb_abs_tests.svh"
   `include "ost_tb_host_tests.svh"
+  `include "ost_tb_spec_tests.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "identity";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     model_configure(LANES, CODE_W);
+    model_bin_width(BIN_W);
+    model_register_map(LANES, CODE_W, BIN_W);
     plant_reset(seed);
     errors = 0;
     cycle = 0;
@@ -799,6 +804,7 @@ module ost_tb #(
     // rst_n is low from the start, so the random start state only meets the reset
     block_reset(4);
     if (absolute_test(test_name)) run_absolute_test();
+    else if (spec_test(test_name)) run_spec_test();
     else run_test();
     finish_test();
   end
