@@ -197,6 +197,43 @@ task automatic command_register_cases();
   reg_write(REG_IRQ_STATUS, '1);
 endtask
 
+// Reads set up in a command cycle see its result in CMD_STATUS and STATUS.BUSY only.
+task automatic command_cycle_reads();
+  longint command_cycle;
+  longint setup_cycle;
+  logic [31:0] data;
+  logic [31:0] status;
+  logic [31:0] unused;
+  bit error;
+  command(1 << CMD_RELEASE, int'(COMMAND_NOT_ALLOWED), command_cycle);
+  raw_command(1 << CMD_CLAIM, 4'hF, command_cycle);
+  read_at(REG_CMD_STATUS, 1'b0, data, setup_cycle);
+  if (setup_cycle != command_cycle) fail("CMD_STATUS read not set up in the command cycle");
+  if (data != 0) fail($sformatf("CMD_STATUS 0x%03h in the command cycle of an accepted CLAIM", data));
+  if (model_command_claim() != int'(COMMAND_OK)) fail("the model refused CLAIM");
+  raw_command(1 << CMD_RELEASE, 4'hF, command_cycle);
+  read_at(REG_STATUS, 1'b0, data, setup_cycle);
+  if (data[14:12] != SPARE_HOST)
+    fail($sformatf("STATUS.SPARE_STATE %0d in the command cycle of RELEASE, before its result",
+                   data[14:12]));
+  if (model_command_release() != int'(COMMAND_OK)) fail("the model refused RELEASE");
+  reg_check(REG_STATUS, {17'd0, 3'(SPARE_FREE), 12'd0}, 32'h0000_7000, "spare after RELEASE");
+
+  // START, then the calibration reset
+  reg_write(REG_LANE_MASK, 1);
+  @(posedge clk);
+  apb_transfer(1'b1, REG_CTRL, 1 << CTRL_START, 4'hF, 1'b1, unused, error);
+  command_cycle = last_access_cycle + 1;
+  read_at(REG_STATUS, 1'b0, status, setup_cycle);
+  if (setup_cycle != command_cycle || !status[STATUS_BUSY])
+    fail($sformatf("STATUS 0x%08h set up in cycle %0d, the START command cycle is %0d", status,
+                   setup_cycle, command_cycle));
+  reg_write(REG_CTRL, 1 << CTRL_CAL_RESET);
+  wait_idle(status);
+  reg_write(REG_LANE_MASK, (1 << LANES) - 1);
+  reg_write(REG_IRQ_STATUS, '1);
+endtask
+
 // The windows of a smaller build repeat through their address range, and a slot field of a
 // sub-ADC the build lacks makes the order no permutation.
 task automatic small_build_cases();
@@ -289,6 +326,7 @@ task automatic test_reg_map();
   ctrl_cases();
   check_reset_values("after the refused writes");
   command_register_cases();
+  command_cycle_reads();
   if (LANES < ost_pkg::LANES) small_build_cases();
 
   valid_percent = 100;
@@ -467,6 +505,47 @@ task automatic cancel_against_selection(input int delta, input int lane);
   note($sformatf("cancel %0d cycles after the pulse word: CMD_STATUS %0d", delta, expected));
 endtask
 
+// A read set up two cycles after the selected word sees the commit.
+task automatic commit_visible(input int lane);
+  longint pulse_cycle;
+  longint setup_cycle;
+  logic [31:0] data;
+  logic [31:0] expected;
+  bit error;
+  int commits;
+  int generation;
+  host_command(KIND_CLAIM, 0);
+  load_spare(4);
+  set_policy(1, 0);
+  boundary_permille = 0;
+  host_command(KIND_COMMIT, lane);
+  wait_cycles(20);
+  generation = model_generation();
+  commits = model_commits();
+  @(posedge clk);
+  pulse_cycle = cycle + 2;
+  for (longint c = pulse_cycle; c <= pulse_cycle + 4; c++)
+    forced_inputs[c] = 2'(c == pulse_cycle ? INPUTS_WORD_PULSE : INPUTS_WORD);
+  repeat (3) @(posedge clk);
+  apb_transfer(1'b0, REG_GENERATION, '0, 4'h0, 1'b1, data, error);
+  setup_cycle = last_access_cycle - 1;
+  if (setup_cycle != pulse_cycle + 2)
+    fail($sformatf("GENERATION read set up in cycle %0d, meant for %0d", setup_cycle,
+                   pulse_cycle + 2));
+  if (error || data != 32'((generation + 1) % 65536))
+    fail($sformatf("GENERATION %0d two cycles after the selected word, expected %0d", data,
+                   (generation + 1) % 65536));
+  apb_transfer(1'b0, REG_MAP0 + 16'(4 * (lane / 4)), '0, 4'h0, 1'b1, data, error);
+  expected = '0;
+  for (int j = 0; j < 4; j++) expected[8*j+:5] = 5'(model_map(4 * (lane / 4) + j));
+  if (error || data !== expected)
+    fail($sformatf("MAP%0d 0x%08h four cycles after the selected word, expected 0x%08h",
+                   lane / 4, data, expected));
+  wait_cycles(2 * int'(OUTPUT_LATENCY));
+  if (model_commits() != commits + 1) fail("the pulse word was not marked on the output");
+  await_commit(commits, 20, "commit read back two cycles after its word");
+endtask
+
 // spare state and phase offsets of the build's claim, from STATUS read back to back
 task automatic find_claim(input longint last_cycle, output longint free_offset, output longint claimed_offset);
   logic [31:0] status;
@@ -640,6 +719,7 @@ task automatic test_collisions();
 
   // a cancel against the selection
   for (int delta = 0; delta < 3; delta++) cancel_against_selection(delta, lanes[delta % 2]);
+  commit_visible(lanes[1]);
   set_policy(0, 0);
 
   // a histogram read that meets a clear waits for its end and sees the bin cleared
