@@ -245,7 +245,7 @@ task automatic small_build_cases();
   bit error;
   pending = 32'h0;
   for (int slot = 0; slot < LANES; slot++) pending[4*slot+:4] = 4'(slot);
-  pending[4*(LANES-1)+:4] = 4'(LANES);
+  pending[(4 * (LANES - 1)) % 32+:4] = 4'(LANES);
   reg_write(REG_ORDER_PENDING0, pending);
   command(1 << CMD_ORDER_APPLY, int'(COMMAND_NOT_PERMUTATION), command_cycle);
   reg_write(REG_ORDER_PENDING0, model_register_reset(6));
