@@ -35,8 +35,8 @@ The testbench runs in the simulator and in Verilator. Every run of ``make test``
 from a random two-state value, with assertions on. The testbench, the plant and the model follow the
 top's ``LANES`` and ``CODE_W``, and a line of the test list can set them, so that a test also runs on
 the small build (4 lanes, 6-bit codes, 5 tables). ``identity_commits``, ``host_commit``,
-``random_commits``, ``apb_errors``, ``reset_outputs`` and ``reset_first_access`` run on it. The init sweep and the histogram clear then take
-one cycle a table word. Every window read is held to its bound: 8 cycles for a table, 2,072 for a
+``random_commits``, ``apb_errors``, ``reset_outputs``, ``reset_first_access`` and ``reg_map`` run on it. The init sweep and the histogram clear then take
+one cycle a table word. A line can also set ``BIN_W``, and ``saturation`` runs with 12-bit bins. Every window read is held to its bound: 8 cycles for a table, 2,072 for a
 histogram, and the end of the init sweep plus the bound when it meets the sweep. Tests that know no
 clear is running hold histogram reads to 24 cycles.
 
@@ -104,6 +104,28 @@ spare_access           Host writes to the spare in every spare state (PSLVERR an
 spurs                  A round over the 16 sub-ADCs (2^16-word records) with sine captures
                        before and after it, every live table read back at the end. Full length in
                        ``make spurs-acceptance``.
+reg_map                Every register's value after the init sweep, exactly, with reserved bits 0.
+                       Each read-write register written with fixed and random values and byte
+                       strobes, refused exactly when its field value after the strobes is. Writes
+                       to read-only registers, and accesses to every undefined word below the
+                       windows and to one word in 15 above them, end with PSLVERR. CTRL and CMD
+                       bits in bytes not written are ignored, a CMD write without a command bit
+                       leaves ``CMD_STATUS`` alone, and reads set up in a command cycle see only
+                       its result. On the small build also the narrower fields, a COMMIT to a lane
+                       past the build and the table window repeated through its range
+irq_events             ``IRQ_RAW`` for one cycle, ``IRQ_STATUS`` not yet in the command cycle, irq
+                       two cycles after the event and after an enable, W1C by bit and byte, and the
+                       event bits of an empty round, a round cut by the calibration reset, an
+                       accepted calibration and STOP in the first and in the last calibration
+collisions             A commit armed against every second spare command, a spare write and a
+                       record, which waits for the commit. The policy of the arming cycle, a
+                       cancel in the cycle of the selected word, in the selection cycle and after
+                       it, registers read two cycles after the selected word, a histogram read
+                       held by a clear (records of 2^10 to 2^14 words), and a host CLAIM in each
+                       cycle around the build's claim: OK before it, BUSY in it, NOT_ALLOWED after
+saturation             With 12-bit bins, the same code on every clock: a 2^13-word record stops
+                       the bin and ``ACCEPTED`` at 4,095, and in the longest record (2^32 words)
+                       both stay there while ``ELIGIBLE`` goes on, up to a calibration reset
 plan_spur              One round on exact histograms with INL scaled by sin(2 pi i/16): the spur
                        falls 41 dB with the raw reference and 14 dB with a corrected one
 plan_drift             100 rounds of sampled 2^24-word records: the common curve keeps the noise of
@@ -308,8 +330,9 @@ Result codes                      ``result_cg.result``         A calibration end
                                                                twelve result codes
 ================================= ============================ =====================================
 
-The longest record (2^32 words) cannot be simulated at 32-bit bins, so the saturation point is met in
-the hist bench, whose narrow bins saturate within a 2^14-word record.
+The longest record (2^32 words) cannot be simulated at 32-bit bins, and the histogram window cannot
+be written, so the saturation point is met by ``saturation`` at 12-bit bins and in the hist bench,
+whose narrow bins saturate within a 2^14-word record.
 
 Exclusions
 ----------
