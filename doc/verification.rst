@@ -35,7 +35,8 @@ The testbench runs in the simulator and in Verilator. Every run of ``make test``
 from a random two-state value, with assertions on. The testbench, the plant and the model follow the
 top's ``LANES`` and ``CODE_W``, and a line of the test list can set them, so that a test also runs on
 the small build (4 lanes, 6-bit codes, 5 tables). ``identity_commits``, ``host_commit``,
-``random_commits``, ``apb_errors``, ``reset_outputs`` and ``reset_first_access`` run on it. The init sweep and the histogram clear then take
+``random_commits``, ``apb_errors``, ``reset_outputs``, ``reset_first_access`` and
+``init_commands`` run on it. The init sweep and the histogram clear then take
 one cycle a table word. Every window read is held to its bound: 8 cycles for a table, 2,072 for a
 histogram, and the end of the init sweep plus the bound when it meets the sweep. Tests that know no
 clear is running hold histogram reads to 24 cycles.

@@ -1360,16 +1360,44 @@ task automatic test_spare_busy();
   spare_busy_case((lane + 3) % LANES, 3, "claim, load and commit");
 endtask
 
+// A new init sweep when fewer than the given cycles of this one are left. At the small size a
+// sweep is too short for every command, so the test takes several.
+task automatic sweep_room(input int cycles);
+  if (init_cycle() + longint'(cycles) > SWEEP_CYCLES) begin
+    block_reset(2);
+    wait_cycles(2);
+  end
+endtask
+
+function automatic void check_in_sweep(input longint command_cycle, input string name);
+  if (command_cycle - init_zero >= SWEEP_CYCLES)
+    fail($sformatf("%s in init cycle %0d, after the sweep", name, command_cycle - init_zero));
+endfunction
+
 // commands in the init sweep
 task automatic test_init_commands();
+  // a register access takes three cycles, a command its write and a read of CMD_STATUS
+  localparam int ACCESS_CYCLES = 3;
+  localparam int COMMAND_CYCLES = 2 * ACCESS_CYCLES;
+  int refused[6];
   longint command_cycle;
   longint done_cycle;
   logic [31:0] status;
   logic [31:0] data;
   logic [31:0] pending[2];
+  logic [31:0] order_mask;
   bit error;
+  refused = '{
+      1 << CMD_REVERT,
+      1 << CMD_CANCEL,
+      1 << CMD_CLAIM,
+      1 << CMD_RELEASE,
+      1 << CMD_DISCARD,
+      1 << CMD_CURVE_CLEAR
+  };
   plant_raw_codes(20_000);
   valid_percent = 90;
+  order_mask = LANES >= 8 ? '1 : (32'd1 << (4 * LANES)) - 1;
   wait_cycles(2);
   reg_read(REG_STATUS, status);
   if (!status[STATUS_INIT_BUSY]) fail("STATUS.INIT_BUSY low in the init sweep");
@@ -1379,37 +1407,42 @@ task automatic test_init_commands();
 
   // every command but ORDER_APPLY is refused with BUSY
   command((1 << CMD_COMMIT) | (3 << CMD_LANE_LSB), 2, command_cycle);
+  check_in_sweep(command_cycle, "COMMIT");
   reg_check(REG_IRQ_STATUS, 32'h10, 32'h10, "IRQ_STATUS.CMD_REFUSED in the sweep");
-  command(1 << CMD_REVERT, 2, command_cycle);
-  command(1 << CMD_CANCEL, 2, command_cycle);
-  command(1 << CMD_CLAIM, 2, command_cycle);
-  command(1 << CMD_RELEASE, 2, command_cycle);
-  command(1 << CMD_DISCARD, 2, command_cycle);
-  command(1 << CMD_CURVE_CLEAR, 2, command_cycle);
+  foreach (refused[index]) begin
+    sweep_room(COMMAND_CYCLES + 2);
+    command(refused[index], 2, command_cycle);
+    check_in_sweep(command_cycle, $sformatf("command 0x%03h", refused[index]));
+  end
   reg_check(REG_STATUS, {17'd0, 3'(SPARE_FREE), 12'd0}, 32'h1000_7000, "STATUS after the refusals");
 
-  // ORDER_APPLY is carried out
-  reg_write(REG_ORDER_PENDING0, 32'h7654_3200);
+  // ORDER_APPLY is carried out, the order reversed
+  sweep_room(ACCESS_CYCLES + COMMAND_CYCLES + 2);
+  reg_write(REG_ORDER_PENDING0, 32'h7654_3210 & ~32'hF0);
   command(1 << CMD_ORDER_APPLY, 3, command_cycle);
-  pending[0] = 32'h0123_4567;
-  pending[1] = 32'h89AB_CDEF;
+  check_in_sweep(command_cycle, "ORDER_APPLY of a repeated sub-ADC");
+  pending[0] = '0;
+  pending[1] = '0;
+  for (int slot = 0; slot < LANES; slot++) pending[slot/8][4*(slot%8)+:4] = 4'(LANES - 1 - slot);
+  sweep_room(2 * ACCESS_CYCLES + COMMAND_CYCLES + 2);
   reg_write(REG_ORDER_PENDING0, pending[0]);
   reg_write(REG_ORDER_PENDING1, pending[1]);
   command(1 << CMD_ORDER_APPLY, 0, command_cycle);
+  check_in_sweep(command_cycle, "ORDER_APPLY");
   if (model_order_apply(int'(pending[0]), int'(pending[1]), command_cycle) == 0)
     fail("model refused the permutation");
-  reg_check(REG_ORDER_ACTIVE0, pending[0], '1, "ORDER_ACTIVE0 after ORDER_APPLY in the sweep");
-  reg_check(REG_ORDER_ACTIVE1, pending[1], '1, "ORDER_ACTIVE1 after ORDER_APPLY in the sweep");
-  reg_read(REG_STATUS, status);
-  if (!status[STATUS_INIT_BUSY] || init_cycle() >= SWEEP_CYCLES)
-    fail("the commands did not all fall in the init sweep");
+  reg_check(REG_ORDER_ACTIVE0, pending[0], order_mask, "ORDER_ACTIVE0 after ORDER_APPLY in the sweep");
+  if (LANES > 8)
+    reg_check(REG_ORDER_ACTIVE1, pending[1], '1, "ORDER_ACTIVE1 after ORDER_APPLY in the sweep");
 
   // a table window read waits for the end of the sweep
-  reg_write(REG_TABLE_SEL, 9);
+  sweep_room(2 * ACCESS_CYCLES + 2);
+  reg_write(REG_TABLE_SEL, LANES / 2 + 1);
   apb_transfer(1'b0, TABLE_WINDOW + 16'h0010, '0, 4'h0, 1'b0, data, error);
   done_cycle = init_cycle();
+  check_in_sweep(last_access_cycle - longint'(last_waits), "table read");
   if (error || data !== 32'h0090_0080)
-    fail($sformatf("table 9 word 4 = 0x%08h, pslverr %0d", data, error));
+    fail($sformatf("table %0d word 4 = 0x%08h, pslverr %0d", LANES / 2 + 1, data, error));
   if (done_cycle < SWEEP_CYCLES || done_cycle > SWEEP_CYCLES + longint'(TABLE_READ_BOUND))
     fail($sformatf("table read from the sweep completed in init cycle %0d", done_cycle));
   wait_cycles(500);
@@ -1419,22 +1452,26 @@ task automatic test_init_commands();
 
   // a histogram window read waits for the end of the sweep
   block_reset(2);
-  wait_cycles(30);
+  wait_cycles(2);
   reg_write(REG_HIST_SEL, 1);
-  apb_transfer(1'b0, HIST_WINDOW + 16'h0800, '0, 4'h0, 1'b0, data, error);
+  apb_transfer(1'b0, HIST_WINDOW + 16'(4 * CODES / 8), '0, 4'h0, 1'b0, data, error);
   done_cycle = init_cycle();
-  if (error || data !== 32'd0) fail($sformatf("histogram bin 512 = %0d, pslverr %0d", data, error));
+  check_in_sweep(last_access_cycle - longint'(last_waits), "histogram read");
+  if (error || data !== 32'd0)
+    fail($sformatf("histogram bin %0d = %0d, pslverr %0d", CODES / 8, data, error));
   if (done_cycle < SWEEP_CYCLES || done_cycle > SWEEP_CYCLES + longint'(HIST_READ_BOUND))
     fail($sformatf("histogram read from the sweep completed in init cycle %0d", done_cycle));
   note($sformatf("histogram read from the sweep completed in init cycle %0d", done_cycle));
 
   // a table window write to the spare waits for the end of the sweep and lands after it
   block_reset(3);
-  wait_cycles(100 + setup_draw(1500));
+  wait_cycles(setup_draw(int'(SWEEP_CYCLES) - 6 * ACCESS_CYCLES));
   reg_write(REG_TABLE_SEL, LANES);
   command(1 << CMD_CLAIM, 2, command_cycle);
+  check_in_sweep(command_cycle, "CLAIM");
   apb_transfer(1'b1, TABLE_WINDOW + 16'h0020, 32'hBEEF_1234, 4'hF, 1'b0, data, error);
   done_cycle = init_cycle();
+  check_in_sweep(last_access_cycle - longint'(last_waits), "table write");
   if (error) fail("table write from the sweep gave pslverr");
   if (done_cycle < SWEEP_CYCLES || done_cycle > SWEEP_CYCLES + longint'(TABLE_READ_BOUND))
     fail($sformatf("table write from the sweep completed in init cycle %0d", done_cycle));

@@ -167,4 +167,3 @@ Tool versions, and which tool runs each step, are given in `tools/README.rst`.
 | The design review's offset case runs on exact histograms | The 2 LSB offset case of the absolute review is checked in the model, because 2^17-word records on the RTL leave several LSB of reference sampling noise in relative mode. |
 | Formal proofs leave parts out | The solver and build, overrange handling, the LFSR and taps, the guard window, window reads that meet a clear and production sizes are not in the proofs. The histogram sum is proven directly at 4-bit codes and through the per-bin count at 6-bit codes. *Ostrich-CAL verification*, section *Formal*, lists what each proof covers. |
 | reset_phases fails under Verilator | In the coverage run a STATUS read set up at the end of the first record never completes (cycle 33036, from a random or a zero start), and every later register access hangs too. The test passes in the simulator, and the cause is not found, so a hang of the APB register path is not ruled out. The run is listed in `dv/coverage/known_failures.txt`, reported by `make coverage` but not failing it. |
-| init_commands assumes the production sweep | It is not run at the small size, because it expects a 2,048-cycle init sweep. |
