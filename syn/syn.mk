@@ -36,5 +36,5 @@ gate-sim:
 
 # control outputs known once reset ends
 reset-outputs:
-	$(call gate_sim_run,$(BUILD)/synth/ost_top.v,$(GATE_DIR)/reset_outputs,ost_reset_tb,$(MACRO_LIST),syn/ost_reset_tb.sv,1,)
+	$(call gate_sim_run,$(BUILD)/synth/ost_top.v,$(GATE_DIR)/reset_outputs,ost_reset_tb,$(MACRO_LIST),+incdir+dv/tb syn/ost_reset_tb.sv,1,)
 	@grep "^PASS control outputs" $(GATE_DIR)/reset_outputs/sim.log
