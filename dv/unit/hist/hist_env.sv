@@ -162,6 +162,28 @@ module hist_env #(
     return select_reference ? model_reference[bin] : model_target[bin];
   endfunction
 
+  // a solver read against the model, returning the sum of its two bins
+  function automatic longint unsigned check_read(
+      input bit select_reference, input int unsigned addr, input logic [1:0][BIN_W-1:0] data);
+    longint unsigned sum;
+    sum = 0;
+    for (int bin = 0; bin < 2; bin++) begin
+      if (data[bin] !== BIN_W'(model_bin(select_reference, 2 * addr + bin))) begin
+        fail($sformatf(
+             "%s bin %0d read %0d, model %0d",
+             select_reference ? "reference" : "target",
+             2 * addr + bin,
+             data[bin],
+             model_bin(
+                 select_reference, 2 * addr + bin
+             )
+             ));
+      end
+      sum += longint'(data[bin]);
+    end
+    return sum;
+  endfunction
+
   function automatic void model_zero();
     for (int code = 0; code < CODES; code++) begin
       model_target[code] = 0;
@@ -320,19 +342,7 @@ module hist_env #(
         if (target_queue.size() == 0) begin
           fail("target data without a read");
         end else begin
-          int unsigned addr;
-          addr = target_queue.pop_front();
-          for (int bin = 0; bin < 2; bin++) begin
-            if (read.target_data[bin] !== model_target[2*addr+bin][BIN_W-1:0]) begin
-              fail($sformatf(
-                   "target bin %0d read %0d, model %0d",
-                   2 * addr + bin,
-                   read.target_data[bin],
-                   model_target[2*addr+bin]
-                   ));
-            end
-            target_sum += longint'(read.target_data[bin]);
-          end
+          target_sum += check_read(1'b0, target_queue.pop_front(), read.target_data);
           target_words++;
         end
       end
@@ -340,19 +350,7 @@ module hist_env #(
         if (reference_queue.size() == 0) begin
           fail("reference data without a read");
         end else begin
-          int unsigned addr;
-          addr = reference_queue.pop_front();
-          for (int bin = 0; bin < 2; bin++) begin
-            if (read.reference_data[bin] !== model_reference[2*addr+bin][BIN_W-1:0]) begin
-              fail($sformatf(
-                   "reference bin %0d read %0d, model %0d",
-                   2 * addr + bin,
-                   read.reference_data[bin],
-                   model_reference[2*addr+bin]
-                   ));
-            end
-            reference_sum += longint'(read.reference_data[bin]);
-          end
+          reference_sum += check_read(1'b1, reference_queue.pop_front(), read.reference_data);
           reference_words++;
         end
       end
@@ -498,36 +496,33 @@ module hist_env #(
     while (host.request || model_host != MODEL_HOST_IDLE) @(negedge clk);
   endtask
 
-  task automatic apply_reset(input int unsigned low_cycles);
+  // cycles until the init sweep or the clear ends, one a word
+  task automatic check_busy_length(input bit sweep, input string name);
     int unsigned length;
-    @(negedge clk);
-    rst_n = 1'b0;
-    cycles(low_cycles);
-    rst_n  = 1'b1;
     length = 0;
-    while (ctrl.init_busy) begin
+    while (sweep ? ctrl.init_busy : ctrl.clear_busy) begin
       length++;
       @(negedge clk);
     end
     if (length != WORDS) begin
-      fail($sformatf("init sweep took %0d cycles", length));
+      fail($sformatf("%s took %0d cycles", name, length));
     end
   endtask
 
+  task automatic apply_reset(input int unsigned low_cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    cycles(low_cycles);
+    rst_n = 1'b1;
+    check_busy_length(1'b1, "init sweep");
+  endtask
+
   task automatic clear();
-    int unsigned length;
     @(negedge clk);
     ctrl.clear = 1'b1;
     @(negedge clk);
     ctrl.clear = 1'b0;
-    length = 0;
-    while (ctrl.clear_busy) begin
-      length++;
-      @(negedge clk);
-    end
-    if (length != WORDS) begin
-      fail($sformatf("clear took %0d cycles", length));
-    end
+    check_busy_length(1'b0, "clear");
   endtask
 
   // runs one record of 2^record_log2 eligible words with the traffic settings in force
