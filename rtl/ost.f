@@ -37,6 +37,7 @@ rtl/ost_hist.sv
 // solver and build
 rtl/ost_solve_fifo.sv
 rtl/ost_solve_reader.sv
+rtl/ost_solve_stream.sv
 rtl/ost_solve_limits.sv
 rtl/ost_divider.sv
 rtl/ost_cosine_rom.sv

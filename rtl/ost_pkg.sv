@@ -18,6 +18,27 @@ package ost_pkg;
   localparam int unsigned APB_ADDR_W = 16;
   localparam int unsigned APB_DATA_W = 32;
 
+  // sums of counts carry one more bit, wide enough for a centre 2C + h of the matching
+  localparam int unsigned CENTRE_W = COUNT_W + 1;
+  localparam int unsigned LOW_HALF_W = CENTRE_W / 2;
+
+  // add with a carry select on the upper half, to fit the cycle
+  function automatic logic [CENTRE_W-1:0] carry_add(
+      input logic [CENTRE_W-1:0] augend, input logic [CENTRE_W-1:0] addend, input logic carry);
+    logic [LOW_HALF_W:0] low;
+    logic [CENTRE_W-LOW_HALF_W-1:0] high;
+    logic [CENTRE_W-LOW_HALF_W-1:0] high_carry;
+    low = {1'b0, augend[LOW_HALF_W-1:0]} + {1'b0, addend[LOW_HALF_W-1:0]} + (LOW_HALF_W + 1)'(carry);
+    high = augend[CENTRE_W-1:LOW_HALF_W] + addend[CENTRE_W-1:LOW_HALF_W];
+    high_carry = augend[CENTRE_W-1:LOW_HALF_W] + addend[CENTRE_W-1:LOW_HALF_W] + 1'b1;
+    return {low[LOW_HALF_W] ? high_carry : high, low[LOW_HALF_W-1:0]};
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] count_add(input logic [COUNT_W-1:0] augend,
+                                                   input logic [COUNT_W-1:0] addend);
+    return COUNT_W'(carry_add(CENTRE_W'(augend), CENTRE_W'(addend), 1'b0));
+  endfunction
+
   // absolute mode arithmetic
   localparam int unsigned UNIT_FRAC_W = 20;
   localparam int unsigned COSINE_ENTRIES = 1024;

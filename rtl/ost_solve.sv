@@ -1,5 +1,6 @@
 module ost_solve
   import ost_pkg::COUNT_W, ost_pkg::LIMIT_W, ost_pkg::LOG2_W, ost_pkg::LEVEL_W;
+  import ost_pkg::count_add;
   import ost_pkg::result_e, ost_pkg::RESULT_OK, ost_pkg::RESULT_CLIPPING;
   import ost_pkg::RESULT_AMPLITUDE_LOW, ost_pkg::RESULT_TONE_LOCKED;
   import ost_pkg::RESULT_MISSING_CODE, ost_pkg::RESULT_LOW_BIN_COUNT;
@@ -30,31 +31,6 @@ module ost_solve
   localparam int unsigned STREAM_DEPTH = 4;
   localparam int unsigned OUT_DEPTH = 32;
   localparam int unsigned LEVEL_DEPTH = 32;
-
-  localparam int unsigned SUM_W = COUNT_W + 1;
-  localparam int unsigned LOW_HALF_W = SUM_W / 2;
-
-  // add with a carry select on the upper half, to fit the cycle
-  function automatic logic [SUM_W-1:0] carry_add(input logic [SUM_W-1:0] augend,
-                                                 input logic [SUM_W-1:0] addend, input logic carry);
-    logic [LOW_HALF_W:0] low;
-    logic [SUM_W-LOW_HALF_W-1:0] high;
-    logic [SUM_W-LOW_HALF_W-1:0] high_carry;
-    low = {1'b0, augend[LOW_HALF_W-1:0]} + {1'b0, addend[LOW_HALF_W-1:0]} + (LOW_HALF_W + 1)'(carry);
-    high = augend[SUM_W-1:LOW_HALF_W] + addend[SUM_W-1:LOW_HALF_W];
-    high_carry = augend[SUM_W-1:LOW_HALF_W] + addend[SUM_W-1:LOW_HALF_W] + 1'b1;
-    return {low[LOW_HALF_W] ? high_carry : high, low[LOW_HALF_W-1:0]};
-  endfunction
-
-  function automatic logic [SUM_W-1:0] sum_add(input logic [SUM_W-1:0] augend,
-                                               input logic [SUM_W-1:0] addend);
-    return carry_add(augend, addend, 1'b0);
-  endfunction
-
-  function automatic logic [COUNT_W-1:0] count_add(input logic [COUNT_W-1:0] augend,
-                                                   input logic [COUNT_W-1:0] addend);
-    return COUNT_W'(sum_add(SUM_W'(augend), SUM_W'(addend)));
-  endfunction
 
   typedef enum logic [2:0] {
     SOLVE_IDLE    = 3'd0,

@@ -1,5 +1,5 @@
 module ost_solve_limits
-  import ost_pkg::COUNT_W, ost_pkg::LIMIT_W;
+  import ost_pkg::COUNT_W, ost_pkg::LIMIT_W, ost_pkg::carry_add;
 #(
     parameter int unsigned LIMITS = 4,
     parameter int unsigned LIMIT_TAIL = 2
@@ -23,19 +23,6 @@ module ost_solve_limits
   localparam int unsigned PRODUCT_W = COUNT_W + LIMIT_W;
   localparam int unsigned STEP_W = $clog2(LIMIT_W + 1);
   localparam int unsigned SUM_W = COUNT_W + 1;
-  localparam int unsigned LOW_HALF_W = SUM_W / 2;
-
-  // add with a carry select on the upper half, to fit the cycle
-  function automatic logic [SUM_W-1:0] carry_add(input logic [SUM_W-1:0] augend,
-                                                 input logic [SUM_W-1:0] addend, input logic carry);
-    logic [LOW_HALF_W:0] low;
-    logic [SUM_W-LOW_HALF_W-1:0] high;
-    logic [SUM_W-LOW_HALF_W-1:0] high_carry;
-    low = {1'b0, augend[LOW_HALF_W-1:0]} + {1'b0, addend[LOW_HALF_W-1:0]} + (LOW_HALF_W + 1)'(carry);
-    high = augend[SUM_W-1:LOW_HALF_W] + addend[SUM_W-1:LOW_HALF_W];
-    high_carry = augend[SUM_W-1:LOW_HALF_W] + addend[SUM_W-1:LOW_HALF_W] + 1'b1;
-    return {low[LOW_HALF_W] ? high_carry : high, low[LOW_HALF_W-1:0]};
-  endfunction
 
   function automatic logic [SUM_W-1:0] sum_add(input logic [SUM_W-1:0] augend,
                                                input logic [SUM_W-1:0] addend);

@@ -1,5 +1,6 @@
 module ost_solve_match
-  import ost_pkg::COUNT_W, ost_pkg::FRACTION_W;
+  import ost_pkg::COUNT_W, ost_pkg::FRACTION_W, ost_pkg::CENTRE_W;
+  import ost_pkg::carry_add, ost_pkg::count_add;
 #(
     parameter int unsigned CODE_W = ost_pkg::CODE_W,
     parameter int unsigned BIN_W = ost_pkg::BIN_W,
@@ -33,7 +34,6 @@ module ost_solve_match
     output logic done
 );
 
-  localparam int unsigned CENTRE_W = COUNT_W + 1;
   localparam int unsigned DIVISOR_W = BIN_W;
   localparam int unsigned STREAM_COUNT_W = $clog2(STREAM_DEPTH + 1);
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
@@ -41,25 +41,6 @@ module ost_solve_match
   localparam int unsigned TARGET_W = CODE_W + CENTRE_W;
   localparam int unsigned REFERENCE_W = CODE_W + 2 * COUNT_W + BIN_W;
   localparam int unsigned OUT_W = TAG_W - 1 + FRACTION_W;
-
-  localparam int unsigned LOW_HALF_W = CENTRE_W / 2;
-
-  // add with a carry select on the upper half, to fit the cycle
-  function automatic logic [CENTRE_W-1:0] centre_add(
-      input logic [CENTRE_W-1:0] augend, input logic [CENTRE_W-1:0] addend, input logic carry);
-    logic [LOW_HALF_W:0] low;
-    logic [CENTRE_W-LOW_HALF_W-1:0] high;
-    logic [CENTRE_W-LOW_HALF_W-1:0] high_carry;
-    low = {1'b0, augend[LOW_HALF_W-1:0]} + {1'b0, addend[LOW_HALF_W-1:0]} + (LOW_HALF_W + 1)'(carry);
-    high = augend[CENTRE_W-1:LOW_HALF_W] + addend[CENTRE_W-1:LOW_HALF_W];
-    high_carry = augend[CENTRE_W-1:LOW_HALF_W] + addend[CENTRE_W-1:LOW_HALF_W] + 1'b1;
-    return {low[LOW_HALF_W] ? high_carry : high, low[LOW_HALF_W-1:0]};
-  endfunction
-
-  function automatic logic [COUNT_W-1:0] count_add(input logic [COUNT_W-1:0] augend,
-                                                   input logic [COUNT_W-1:0] addend);
-    return COUNT_W'(centre_add(CENTRE_W'(augend), CENTRE_W'(addend), 1'b0));
-  endfunction
 
   // target stream: D(k) over the span
   logic target_active;
@@ -77,40 +58,39 @@ module ost_solve_match
   logic [CODE_W-1:0] target_bin_code;
   logic [BIN_W-1:0] target_bin;
   logic [COUNT_W-1:0] target_sum;
+  // verilator lint_off UNUSEDSIGNAL
+  // the centre takes the sum before the bin
+  logic [COUNT_W-1:0] target_sum_next;
+  // verilator lint_on UNUSEDSIGNAL
   logic [CENTRE_W-1:0] target_centre;
 
   assign target_credit = (STREAM_COUNT_W + 1)'(target_count) + (STREAM_COUNT_W + 1)'(target_bin_valid)
       < (STREAM_COUNT_W + 1)'(STREAM_DEPTH);
-  assign target_issue = target_active && target_valid && target_credit;
-  assign target_pop = target_issue && target_code[0];
   assign target_stop = !target_active;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || abort) begin
-      target_active <= 1'b0;
-      target_code <= '0;
-      target_bin_valid <= 1'b0;
-    end else if (start) begin
-      target_active <= 1'b1;
-      target_code <= '0;
-      target_bin_valid <= 1'b0;
-    end else begin
-      target_bin_valid <= target_issue;
-      if (target_issue) begin
-        target_code <= target_code + CODE_W'(1);
-        if (target_code == span_high) begin
-          target_active <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (target_issue) begin
-      target_bin <= target_word[target_code[0]];
-      target_bin_code <= target_code;
-    end
-  end
+  ost_solve_stream #(
+      .CODE_W(CODE_W),
+      .BIN_W (BIN_W)
+  ) u_target_stream (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .abort     (abort),
+      .start     (start),
+      .finish    (1'b0),
+      .last_code (span_high),
+      .credit    (target_credit),
+      .word      (target_word),
+      .word_valid(target_valid),
+      .word_pop  (target_pop),
+      .active    (target_active),
+      .issue     (target_issue),
+      .code      (target_code),
+      .bin_valid (target_bin_valid),
+      .bin_code  (target_bin_code),
+      .bin       (target_bin),
+      .sum       (target_sum),
+      .sum_next  (target_sum_next)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -120,15 +100,7 @@ module ost_solve_match
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || start) begin
-      target_sum <= '0;
-    end else if (target_bin_valid) begin
-      target_sum <= count_add(target_sum, COUNT_W'(target_bin));
-    end
-  end
-
-  assign target_centre = centre_add({target_sum, 1'b0}, CENTRE_W'(target_bin), 1'b0);
+  assign target_centre = carry_add({target_sum, 1'b0}, CENTRE_W'(target_bin), 1'b0);
   assign target_push   = target_bin_valid && target_bin_in_span;
 
   ost_solve_fifo #(
@@ -148,8 +120,11 @@ module ost_solve_match
 
   // reference stream: C_r(j-1), C_r(j) and h_r(j) for every bin
   logic reference_active;
-  logic [CODE_W-1:0] reference_code;
+  // verilator lint_off UNUSEDSIGNAL
+  // the reference's walk is followed by its bins alone
   logic reference_issue;
+  logic [CODE_W-1:0] reference_code;
+  // verilator lint_on UNUSEDSIGNAL
   logic reference_credit;
   logic [STREAM_COUNT_W-1:0] reference_count;
   logic reference_empty;
@@ -165,49 +140,31 @@ module ost_solve_match
 
   assign reference_credit = (STREAM_COUNT_W + 1)'(reference_count)
       + (STREAM_COUNT_W + 1)'(reference_bin_valid) < (STREAM_COUNT_W + 1)'(STREAM_DEPTH);
-  assign reference_issue = reference_active && reference_valid && reference_credit;
-  assign reference_pop = reference_issue && reference_code[0];
   assign reference_stop = !reference_active;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || abort) begin
-      reference_active <= 1'b0;
-      reference_code <= '0;
-      reference_bin_valid <= 1'b0;
-    end else if (start) begin
-      reference_active <= 1'b1;
-      reference_code <= '0;
-      reference_bin_valid <= 1'b0;
-    end else begin
-      reference_bin_valid <= reference_issue;
-      if (reference_issue) begin
-        reference_code <= reference_code + CODE_W'(1);
-        if (reference_code == '1) begin
-          reference_active <= 1'b0;
-        end
-      end
-      if (compare_done) begin
-        reference_active <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (reference_issue) begin
-      reference_bin <= reference_word[reference_code[0]];
-      reference_bin_code <= reference_code;
-    end
-  end
-
-  assign reference_sum_next = count_add(reference_sum, COUNT_W'(reference_bin));
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || start) begin
-      reference_sum <= '0;
-    end else if (reference_bin_valid) begin
-      reference_sum <= reference_sum_next;
-    end
-  end
+  ost_solve_stream #(
+      .CODE_W(CODE_W),
+      .BIN_W (BIN_W)
+  ) u_reference_stream (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .abort     (abort),
+      .start     (start),
+      .finish    (compare_done),
+      .last_code ('1),
+      .credit    (reference_credit),
+      .word      (reference_word),
+      .word_valid(reference_valid),
+      .word_pop  (reference_pop),
+      .active    (reference_active),
+      .issue     (reference_issue),
+      .code      (reference_code),
+      .bin_valid (reference_bin_valid),
+      .bin_code  (reference_bin_code),
+      .bin       (reference_bin),
+      .sum       (reference_sum),
+      .sum_next  (reference_sum_next)
+  );
 
   ost_solve_fifo #(
       .WIDTH(REFERENCE_W),
@@ -327,7 +284,7 @@ module ost_solve_match
   end
 
   always_ff @(posedge clk) begin
-    numerator   <= (DIVISOR_W + 1)'(centre_add(emit_centre, ~{emit_below, 1'b0}, 1'b1));
+    numerator   <= (DIVISOR_W + 1)'(carry_add(emit_centre, ~{emit_below, 1'b0}, 1'b1));
     denominator <= emit_count;
     operand_tag <= {emit_code, emit_bin, emit_last, emit_beyond};
   end

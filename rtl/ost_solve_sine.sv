@@ -59,21 +59,6 @@ module ost_solve_sine
   localparam logic [CODE_W-1:0] LAST_BIN = CODE_W'(CODES - 2);
   localparam logic [CODE_W-1:0] LAST_CODE = CODE_W'(CODES - 1);
 
-  localparam int unsigned SUM_W = COUNT_W + 1;
-  localparam int unsigned LOW_HALF_W = SUM_W / 2;
-
-  // add with a carry select on the upper half, to fit the cycle
-  function automatic logic [COUNT_W-1:0] count_add(input logic [COUNT_W-1:0] augend,
-                                                   input logic [COUNT_W-1:0] addend);
-    logic [LOW_HALF_W:0] low;
-    logic [COUNT_W-LOW_HALF_W-1:0] high;
-    logic [COUNT_W-LOW_HALF_W-1:0] high_carry;
-    low = {1'b0, augend[LOW_HALF_W-1:0]} + {1'b0, addend[LOW_HALF_W-1:0]};
-    high = augend[COUNT_W-1:LOW_HALF_W] + addend[COUNT_W-1:LOW_HALF_W];
-    high_carry = augend[COUNT_W-1:LOW_HALF_W] + addend[COUNT_W-1:LOW_HALF_W] + 1'b1;
-    return {low[LOW_HALF_W] ? high_carry : high, low[LOW_HALF_W-1:0]};
-  endfunction
-
   typedef enum logic [1:0] {
     ITEM_LEVEL = 2'd0,
     ITEM_FIRST = 2'd1,
@@ -175,31 +160,48 @@ module ost_solve_sine
   end
 
   // stream of C(k-1) for k = 1 to CODES-1
-  logic stream_active;
-  logic [CODE_W-1:0] stream_bin;
   logic [OUT_COUNT_W-1:0] out_credit;
   logic credit_free;
   logic stream_issue;
   logic out_taken;
+  logic bin_valid;
+  logic sum_valid;
+  logic [COUNT_W-1:0] cumulative;
+  // verilator lint_off UNUSEDSIGNAL
+  // the levels take the running sum alone
+  logic stream_active;
+  logic [CODE_W-1:0] stream_bin;
+  logic [CODE_W-1:0] bin_code;
+  logic [BIN_W-1:0] bin_count;
+  logic [COUNT_W-1:0] cumulative_next;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign credit_free = out_credit < OUT_COUNT_W'(OUT_DEPTH);
-  assign stream_issue = stream_active && word_valid && credit_free;
-  assign word_pop = stream_issue && (stream_bin[0] || stream_bin == LAST_BIN);
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || abort) begin
-      stream_active <= 1'b0;
-      stream_bin <= '0;
-    end else if (pass_start) begin
-      stream_active <= 1'b1;
-      stream_bin <= '0;
-    end else if (stream_issue) begin
-      stream_bin <= stream_bin + CODE_W'(1);
-      if (stream_bin == LAST_BIN) begin
-        stream_active <= 1'b0;
-      end
-    end
-  end
+  ost_solve_stream #(
+      .CODE_W  (CODE_W),
+      .BIN_W   (BIN_W),
+      .POP_LAST(1'b1)
+  ) u_stream (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .abort     (abort),
+      .start     (pass_start),
+      .finish    (1'b0),
+      .last_code (LAST_BIN),
+      .credit    (credit_free),
+      .word      (word),
+      .word_valid(word_valid),
+      .word_pop  (word_pop),
+      .active    (stream_active),
+      .issue     (stream_issue),
+      .code      (stream_bin),
+      .bin_valid (bin_valid),
+      .bin_code  (bin_code),
+      .bin       (bin_count),
+      .sum       (cumulative),
+      .sum_next  (cumulative_next)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort || pass_start) begin
@@ -211,32 +213,11 @@ module ost_solve_sine
     end
   end
 
-  logic bin_valid;
-  logic [BIN_W-1:0] bin_count;
-  logic sum_valid;
-  logic [COUNT_W-1:0] cumulative;
-
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
-      bin_valid <= 1'b0;
       sum_valid <= 1'b0;
     end else begin
-      bin_valid <= stream_issue;
       sum_valid <= bin_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (stream_issue) begin
-      bin_count <= word[stream_bin[0]];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || pass_start) begin
-      cumulative <= '0;
-    end else if (bin_valid) begin
-      cumulative <= count_add(cumulative, COUNT_W'(bin_count));
     end
   end
 

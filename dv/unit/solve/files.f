@@ -9,6 +9,7 @@ rtl/ost_ram_sp.sv
 -f dv/macros/macros.f
 rtl/ost_solve_fifo.sv
 rtl/ost_solve_reader.sv
+rtl/ost_solve_stream.sv
 rtl/ost_solve_limits.sv
 rtl/ost_divider.sv
 rtl/ost_cosine_rom.sv
