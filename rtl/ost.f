@@ -46,6 +46,7 @@ rtl/ost_solve_sine.sv
 rtl/ost_solve.sv
 rtl/ost_build_entry.sv
 rtl/ost_build_curve.sv
+rtl/ost_build_walk.sv
 rtl/ost_build.sv
 
 // control

@@ -141,23 +141,26 @@ module ost_build
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
-      read_active <= 1'b0;
-      read_seam   <= 1'b0;
-      read_word   <= '0;
+      read_seam <= 1'b0;
     end else if (begin_build) begin
-      read_active <= ctrl.mode != ost_pkg::MODE_ABSOLUTE;
-      read_seam   <= 1'b1;
-      read_word   <= '0;
+      read_seam <= 1'b1;
     end else if (read_accepted) begin
       read_seam <= 1'b0;
-      if (!read_seam) begin
-        read_word <= read_word + ADDR_W'(1);
-        if (read_word == '1) begin
-          read_active <= 1'b0;
-        end
-      end
     end
   end
+
+  ost_build_walk #(
+      .WIDTH(ADDR_W)
+  ) u_read_walk (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .abort       (abort),
+      .start       (begin_build),
+      .start_active(ctrl.mode != ost_pkg::MODE_ABSOLUTE),
+      .step        (read_accepted && !read_seam),
+      .active      (read_active),
+      .index       (read_word)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort || begin_build) begin
@@ -252,26 +255,25 @@ module ost_build
   assign old_pop = walk_issue && !absolute_mode && walk_code[0];
 
   always_ff @(posedge clk) begin
-    if (!rst_n || abort) begin
+    if (!rst_n || abort || begin_build) begin
       seam_issued <= 1'b0;
-      walk_active <= 1'b0;
-      walk_code   <= '0;
-    end else if (begin_build) begin
-      seam_issued <= 1'b0;
-      walk_active <= 1'b1;
-      walk_code   <= '0;
-    end else begin
-      if (seam_issue) begin
-        seam_issued <= 1'b1;
-      end
-      if (walk_issue) begin
-        walk_code <= walk_code + CODE_W'(1);
-        if (walk_code == '1) begin
-          walk_active <= 1'b0;
-        end
-      end
+    end else if (seam_issue) begin
+      seam_issued <= 1'b1;
     end
   end
+
+  ost_build_walk #(
+      .WIDTH(CODE_W)
+  ) u_entry_walk (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .abort       (abort),
+      .start       (begin_build),
+      .start_active(1'b1),
+      .step        (walk_issue),
+      .active      (walk_active),
+      .index       (walk_code)
+  );
 
   // entries between the walk and the written words
   always_ff @(posedge clk) begin

@@ -18,6 +18,7 @@ rtl/ost_solve_match.sv
 rtl/ost_solve.sv
 rtl/ost_build_entry.sv
 rtl/ost_build_curve.sv
+rtl/ost_build_walk.sv
 rtl/ost_build.sv
 rtl/checkers/ost_solve_checker.sv
 rtl/checkers/ost_build_checker.sv
