@@ -24,5 +24,6 @@ dv/formal/ram_image/ost_ram_1r1w.sv ram_image/ost_ram_1r1w.sv
 rtl/ost_hist_pipe.sv ../../rtl/ost_hist_pipe.sv
 rtl/ost_hist.sv ../../rtl/ost_hist.sv
 dv/formal/ost_hist_pipe_image_formal.sv ost_hist_pipe_image_formal.sv
+dv/formal/ost_hist_formal_ports.svh ost_hist_formal_ports.svh
 dv/formal/ost_hist_formal_env.svh ost_hist_formal_env.svh
 dv/formal/ost_hist_sum_formal.sv ost_hist_sum_formal.sv
