@@ -2,28 +2,10 @@ module ost_hist_pipe_formal #(
     parameter int unsigned ADDR_W = 5,
     parameter int unsigned BIN_W  = 3
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic kill,
-    input logic clear_write,
-
     input logic [ADDR_W-1:0] watch_addr,
     input logic [2*BIN_W-1:0] watch_word,
 
-    input logic h2_valid,
-    input logic [ADDR_W-1:0] h2_addr,
-    input logic [1:0][BIN_W-1:0] h2_word,
-    input logic h3_valid,
-    input logic [ADDR_W-1:0] h3_addr,
-    input logic h3_follows,
-    input logic [1:0][BIN_W-1:0] h3_old,
-    input logic w_valid,
-    input logic [ADDR_W-1:0] w_addr,
-    input logic [1:0][BIN_W-1:0] w_word,
-    input logic [1:0] w_bump,
-    input logic w2_valid,
-    input logic [ADDR_W-1:0] w2_addr,
-    input logic [1:0][BIN_W-1:0] w2_word
+`include "ost_hist_pipe_formal_ports.svh"
 );
 
   logic started = 1'b0;
@@ -73,24 +55,7 @@ bind ost_hist_pipe ost_hist_pipe_formal #(
     .ADDR_W(ADDR_W),
     .BIN_W (BIN_W)
 ) u_pipe_formal (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .kill       (kill),
-    .clear_write(clear_write),
-    .watch_addr (u_ram.watch_addr),
-    .watch_word (u_ram.watch_word),
-    .h2_valid   (h2_valid),
-    .h2_addr    (h2_addr),
-    .h2_word    (h2_word),
-    .h3_valid   (h3_valid),
-    .h3_addr    (h3_addr),
-    .h3_follows (h3_follows),
-    .h3_old     (h3_old),
-    .w_valid    (w_valid),
-    .w_addr     (w_addr),
-    .w_word     (w_word),
-    .w_bump     (w_bump),
-    .w2_valid   (w2_valid),
-    .w2_addr    (w2_addr),
-    .w2_word    (w2_word)
+    .watch_addr(u_ram.watch_addr),
+    .watch_word(u_ram.watch_word),
+    .*
 );

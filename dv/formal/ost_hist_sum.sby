@@ -23,6 +23,7 @@ rtl/ost_hist_host_if.sv ../../rtl/ost_hist_host_if.sv
 dv/formal/ram_image/ost_ram_1r1w.sv ram_image/ost_ram_1r1w.sv
 rtl/ost_hist_pipe.sv ../../rtl/ost_hist_pipe.sv
 rtl/ost_hist.sv ../../rtl/ost_hist.sv
+dv/formal/ost_hist_pipe_formal_ports.svh ost_hist_pipe_formal_ports.svh
 dv/formal/ost_hist_pipe_image_formal.sv ost_hist_pipe_image_formal.sv
 dv/formal/ost_hist_formal_ports.svh ost_hist_formal_ports.svh
 dv/formal/ost_hist_formal_env.svh ost_hist_formal_env.svh
