@@ -9,6 +9,7 @@ rtl/ost_ram_sp.sv
 -f dv/macros/macros.f
 rtl/ost_solve_fifo.sv
 rtl/ost_solve_reader.sv
+rtl/ost_solve_stream.sv
 rtl/ost_solve_limits.sv
 rtl/ost_divider.sv
 rtl/ost_cosine_rom.sv
@@ -17,6 +18,7 @@ rtl/ost_solve_match.sv
 rtl/ost_solve.sv
 rtl/ost_build_entry.sv
 rtl/ost_build_curve.sv
+rtl/ost_build_walk.sv
 rtl/ost_build.sv
 rtl/checkers/ost_solve_checker.sv
 rtl/checkers/ost_build_checker.sv
