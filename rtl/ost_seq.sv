@@ -427,10 +427,8 @@ module ost_seq #(
       span_high_q     <= '0;
       current_table_q <= '0;
     end else begin
-      if (step_q == STEP_PREPARE) begin
-        record_log2_q <= cfg.record_log2;
-      end
       if (calibration_start) begin
+        record_log2_q <= cfg.record_log2;
         mode_q <= cfg.mode;
       end
       if (step_q == STEP_STATS && solve_ctrl.stats_done) begin
