@@ -201,10 +201,13 @@ Commands and their outcome
 --------------------------
 
 A write to ``CMD`` or ``CTRL`` acts in the cycle after its APB access phase, the command cycle.
-Commands arrive through ``CMD``. Each is carried out in its command cycle or refused, with the result
-in ``CMD_STATUS``. During the init sweep every command but ORDER_APPLY is refused with code BUSY. A
-write with several command bits is refused with MULTIPLE, in the sweep too. A refused command changes nothing. Only one command bit may be set in a write;
-a write with several command bits set is refused with code MULTIPLE.
+Commands arrive through ``CMD``, one bit each in [7:0]. A write with one command bit is carried out in
+its command cycle or refused, with the result in ``CMD_STATUS``, and a refused command changes
+nothing. During the init sweep every command but ORDER_APPLY is refused with code BUSY. A write with
+several command bits is refused with code MULTIPLE, in the sweep too. A write with no command bit
+does nothing. It leaves ``CMD_STATUS`` unchanged and sets no ``CMD_REFUSED``. Bytes of ``CMD``
+that are not strobed count as 0, so a write with ``pstrb[0]`` low carries no command, and a COMMIT
+with ``pstrb[1]`` low goes to lane 0.
 
 ================= ===================================== ============================================
 Command           Allowed when                          Effect
@@ -235,6 +238,12 @@ Where requests meet
   is the cycle in which the word is presented disarms the commit first, so that word is not
   selected.
 * A calibration reset in the same cycle as the selection: the selection wins and the commit completes.
+* A write of 1 to an ``IRQ_STATUS`` bit and an event of that bit in the write's access phase: the
+  event wins and the bit reads 1 after the write, so no event is lost. The write clears events of
+  earlier cycles.
+* A write of a setting of section *Settings during a calibration*, other than ``OVR_CTRL.MODE``,
+  whose access phase is the cycle in which that setting is taken: the old value is taken, and the
+  new one applies from the next such cycle.
 * The retired table may still be read by words in flight. Writes to it are held for 4 cycles after the
   selection cycle (the write fence).
 
@@ -322,10 +331,42 @@ different distributions.
 A refused calibration leaves the map and every live table unchanged. A spare that the build had
 claimed becomes FREE.
 
-The mode of a calibration is ``CTRL.MODE`` at its start, so a write of the mode during a round
-applies from the next calibration. From the last eligible word of a record to the arming of its
+From the last eligible word of a record to the arming of its
 commit, or to its refusal, a calibration takes at most 16,384 cycles in either mode, whatever the APB
 traffic.
+
+Settings during a calibration
+-----------------------------
+
+A calibration starts in the cycle after the command cycle of START or in the cycle after the
+calibration before it ends, and ``STATUS.LANE`` shows its lane from that cycle. A
+calibration that waits for a curve pass left running by a calibration reset starts in the cycle
+after that pass ends. The settings below may be written at any time. Each is taken as it stands in
+the cycle given, which includes every write whose access phase came earlier.
+
+=============== ==============================================================================
+Setting         Taken in
+=============== ==============================================================================
+CTRL.MODE       The calibration start
+RECORD_LOG2     The calibration start
+ACK_TIMEOUT     The calibration start
+LIM_CLIP        The first cycle of the statistics pass (``SEQ_STATE`` STATS)
+LIM_MIN_SPAN    The first cycle of the statistics pass (``SEQ_STATE`` STATS)
+LIM_DIST        The first cycle of the statistics pass (``SEQ_STATE`` STATS)
+LIM_MIN_BIN     The first cycle of the statistics pass (``SEQ_STATE`` STATS)
+LIM_TAIL        The first cycle of the statistics pass (``SEQ_STATE`` STATS)
+LIM_END         The first cycle of the statistics pass (``SEQ_STATE`` STATS)
+LIM_INL         The first cycle of the solve (``SEQ_STATE`` SOLVE)
+LIM_CLAMP       The first cycle of the solve (``SEQ_STATE`` SOLVE)
+LANE_MASK       The command cycle of START, and with CONTINUOUS set the cycle in which the
+                last calibration of a round ends, for the next round
+CTRL.CONTINUOUS The cycle in which the last calibration of a round ends
+OVR_CTRL.MODE   Each word. A write applies to every word presented in its access phase or
+                later, on the output and in the histograms alike, so a write during a record
+                changes the handling of the rest of the record.
+=============== ==============================================================================
+
+A write of ``LANE_MASK`` during a round therefore changes neither that round's lanes nor their order.
 
 Absolute calibration
 --------------------
@@ -347,8 +388,8 @@ Calibration sine handshake
 synchronizer, which in every cycle is the port value of two cycles earlier and is shown in
 ``FRONT_END[1]``.
 
-1. At the start of an absolute calibration (its first CLEAR cycle, cycle s) the scheduler waits for
-   ack low, then raises ``cal_req``. The histogram clear runs at the same time.
+1. At the start of an absolute calibration (cycle s) the scheduler waits for ack low, then raises
+   ``cal_req``. The histogram clear runs at the same time.
 2. The record opens once the clear has ended, ``cal_req`` is high, no commit is armed and the spare
    is in FREE or PREVIOUS. It does not wait for ack.
 3. A valid word presented in cycle c is eligible when the record is open and not full, and
@@ -363,7 +404,7 @@ The front-end controller must raise ``cal_ack`` no earlier than 16 cycles before
 the sine is presented on ``adc_code``, and drop it no later than 16 cycles after the last. A front
 end with more latency than that delays its ``cal_ack`` to match.
 
-``ACK_TIMEOUT`` is sampled at the start of each calibration, and 0 disables it. Two timers apply:
+Two timers apply, and an ``ACK_TIMEOUT`` of 0 disables both:
 
 * Step 1 fails when ack is still high in cycle s + ``ACK_TIMEOUT``.
 * While ``cal_req`` is high and the record is not full, the progress timer counts from the later of
@@ -398,6 +439,9 @@ starts it again after the reset. ``pslverr`` is high only with ``pready`` and is
 * a write that sets a field to a value this document calls refused,
 * a table window write to a table that is not the spare, or to the spare in BUILD, READY or ARMED,
 * a table window write with ``pstrb`` other than 4'b1111.
+
+``paddr[1:0]`` is ignored. An address that is not a multiple of 4 is no error in itself, and the
+access acts on the word at ``paddr & 0xFFFC`` with the outcome of that address.
 
 A register write honours ``pstrb`` byte by byte. A write ending with PSLVERR changes nothing.
 Whether a field value is refused is decided from the setup phase, except for START, which is
@@ -469,7 +513,7 @@ Offset  Name               Access Reset      Fields
                                              [11:8] LANE for COMMIT
 0x064   CMD_STATUS         RO     0          [3:0] code of the last command (0 OK, 1 NOT_ALLOWED,
                                              2 BUSY, 3 NOT_PERMUTATION, 4 MULTIPLE), [8] last refused
-0x070   STATUS             RO     0          [3:0] SEQ_STATE, [7:4] LANE, [11:8] RESULT,
+0x070   STATUS             RO     see text   [3:0] SEQ_STATE, [7:4] LANE, [11:8] RESULT,
                                              [14:12] SPARE_STATE, [20:16] SPARE_TABLE,
                                              [27:24] SPARE_LANE, [28] ARMED, [29] CURVE_VALID,
                                              [30] INIT_BUSY, [31] BUSY
@@ -492,7 +536,7 @@ Offset  Name               Access Reset      Fields
 0x0F4   IRQ_ENABLE         RW     0          Same bits
 0x0F8   IRQ_RAW            RO     0          Events of the last cycle, same bits
 0x100   HIST_SEL           RW     0          [0] 0 target, 1 reference
-0x104   TABLE_SEL          RW     0          [4:0] table 0 to 16, other values refused
+0x104   TABLE_SEL          RW     0          [4:0] table 0 to TABLES-1, other values refused
 0x4000  HIST window        RO                4,096 bins
 0x8000  TABLE window       RW                2,048 words of two entries
 ======= ================== ====== ========== =====================================================
@@ -508,13 +552,17 @@ CAL_REFUSED      A calibration ends with any other result, RESET_ABORT and CANCE
 COMMIT           Any commit takes effect (its selection cycle)
 BOUNDARY_TIMEOUT A commit word was selected by the boundary timeout alone
 CMD_REFUSED      A command is refused
-ROUND_DONE       The last lane of the mask ends, or at once for an empty mask. A round cut
-                 short by STOP or the calibration reset sets no ROUND_DONE.
+ROUND_DONE       The last calibration of the round's mask ends, after a STOP taken during it
+                 too, and with CONTINUOUS set at the end of every round. START with an empty
+                 mask sets it at once. A round that STOP ends before its last lane, or that the
+                 calibration reset ends, sets no ROUND_DONE.
 ================ ================================================================================
 
 ``SEQ_STATE`` encodes 0 IDLE, 1 CLEAR, 2 ACCUMULATE, 3 STATS, 4 CLAIM, 5 SOLVE,
 6 WAIT_COMMIT, 7 CURVE. ``STATUS.BUSY`` is high while a round runs (from the command cycle of START
 to the end of its last calibration) and while a curve pass runs. A curve pass that runs on after a
 calibration reset shows SEQ_STATE CURVE until it ends, unless a START has been taken meanwhile, whose
-calibration shows CLEAR while it waits for the pass. INIT_BUSY is high during the init sweep. A write to ``CTRL`` with START while a calibration runs, or with CAL_RESET and
-START together, is refused with PSLVERR.
+calibration shows CLEAR while it waits for the pass. INIT_BUSY is high during the init sweep.
+``STATUS`` reads 0x40100000 during the init sweep and 0x00100000 at its end, with SPARE_TABLE 16
+(TABLES-1 in a smaller instance). A write to ``CTRL`` with START while a calibration runs, or with
+CAL_RESET and START together, is refused with PSLVERR.
