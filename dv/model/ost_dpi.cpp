@@ -152,6 +152,9 @@ int traffic_draw(int limit) {
 // correction path
 void model_reset() { model.reset(); }
 void model_set_overrange_mode(int mode) { model.set_overrange_mode(mode); }
+void model_schedule_overrange_mode(int mode, long long access_cycle) {
+  model.schedule_overrange_mode(mode, access_cycle);
+}
 
 int model_order_apply(int pending0, int pending1, long long effective_cycle) {
   std::array<uint8_t, ost::kModelLanes> order{};

@@ -176,6 +176,7 @@ void Model::reset() {
   command_pending_ = false;
   command_result_ = 0;
   overrange_mode_ = 0;
+  overrange_pending_ = false;
   order_pending_ = false;
   history_.clear();
   history_base_ = 0;
@@ -196,6 +197,12 @@ int Model::handled_code(int code, bool overrange) const {
   return code;
 }
 
+void Model::schedule_overrange_mode(int mode, int64_t access_cycle) {
+  pending_overrange_mode_ = mode;
+  overrange_cycle_ = access_cycle;
+  overrange_pending_ = true;
+}
+
 bool Model::order_apply(const std::array<uint8_t, kModelLanes>& order, int64_t effective_cycle) {
   if (!is_permutation(order, lanes_)) return false;
   pending_order_ = order;
@@ -209,6 +216,10 @@ void Model::take(int64_t cycle, const std::array<uint16_t, kModelLanes>& raw_cod
   if (order_pending_ && cycle >= order_cycle_) {
     order_ = pending_order_;
     order_pending_ = false;
+  }
+  if (overrange_pending_ && cycle >= overrange_cycle_) {
+    overrange_mode_ = pending_overrange_mode_;
+    overrange_pending_ = false;
   }
   Word word;
   for (int lane = 0; lane < lanes_; ++lane)

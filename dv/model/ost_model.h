@@ -168,7 +168,12 @@ class Model {
   void reset();
 
   // correction path
-  void set_overrange_mode(int mode) { overrange_mode_ = mode; }
+  void set_overrange_mode(int mode) {
+    overrange_mode_ = mode;
+    overrange_pending_ = false;
+  }
+  // a write of OVR_CTRL.MODE, applied to every word presented in its access phase or later
+  void schedule_overrange_mode(int mode, int64_t access_cycle);
   int overrange_mode() const { return overrange_mode_; }
   int handled_code(int code, bool overrange) const;
   bool order_apply(const std::array<uint8_t, kModelLanes>& order, int64_t effective_cycle);
@@ -324,6 +329,9 @@ class Model {
   int command_result_ = 0;
 
   int overrange_mode_ = 0;
+  bool overrange_pending_ = false;
+  int pending_overrange_mode_ = 0;
+  int64_t overrange_cycle_ = 0;
   std::array<uint8_t, kModelLanes> order_{};
   std::array<uint8_t, kModelLanes> pending_order_{};
   bool order_pending_ = false;

@@ -283,6 +283,27 @@ void path_cases() {
   CHECK_EQ(model.expected_slot(15), 65520);
   CHECK_EQ(model.expected_slot(0), 16 * (4095 - 3000));
   CHECK_EQ(model.expected_slot_overrange(13), 1);
+
+  // an OVR_CTRL.MODE write acts from the word of its access phase on
+  model.reset();
+  model.schedule_overrange_mode(1, 2050);
+  codes.fill(0x900);
+  model.take(2048, codes, 1u << 5, false);
+  model.take(2049, codes, 1u << 5, false);
+  model.take(2050, codes, 1u << 5, false);
+  model.schedule_overrange_mode(0, 2052);
+  model.take(2051, codes, 1u << 5, false);
+  model.take(2052, codes, 1u << 5, false);
+  CHECK_EQ(model.output(2054, false), ost::kOutputOk);
+  CHECK_EQ(model.expected_slot(5), 16 * 0x900);
+  CHECK_EQ(model.output(2055, false), ost::kOutputOk);
+  CHECK_EQ(model.expected_slot(5), 16 * 0x900);
+  CHECK_EQ(model.output(2056, false), ost::kOutputOk);
+  CHECK_EQ(model.expected_slot(5), 65520);
+  CHECK_EQ(model.output(2057, false), ost::kOutputOk);
+  CHECK_EQ(model.expected_slot(5), 65520);
+  CHECK_EQ(model.output(2058, false), ost::kOutputOk);
+  CHECK_EQ(model.expected_slot(5), 16 * 0x900);
   CHECK_EQ(model.expected_slot_overrange(2), 0);
   CHECK_EQ(model.output(2057, false), ost::kOutputNoWord);
   std::array<uint8_t, ost::kModelLanes> twice = reversed;
