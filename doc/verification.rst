@@ -35,8 +35,8 @@ The testbench runs in the simulator and in Verilator. Every run of ``make test``
 from a random two-state value, with assertions on. The testbench, the plant and the model follow the
 top's ``LANES`` and ``CODE_W``, and a line of the test list can set them, so that a test also runs on
 the small build (4 lanes, 6-bit codes, 5 tables). ``identity_commits``, ``host_commit``,
-``random_commits``, ``apb_errors``, ``reset_outputs``, ``reset_first_access``, ``init_commands``
-and ``reg_map`` run on it. The init sweep and the histogram clear then take one cycle a table word.
+``random_commits``, ``apb_errors``, ``reset_outputs``, ``reset_first_access``, ``init_commands``,
+``reg_map``, ``unaligned``, ``command_bits`` and ``irq_clear_meet`` run on it. The init sweep and the histogram clear then take one cycle a table word.
 A line can also set ``BIN_W``, and ``saturation`` runs with 12-bit bins. Every window read is held
 to its bound: 8 cycles for a table, 2,072 for a
 histogram, and the end of the init sweep plus the bound when it meets the sweep. Tests that know no
@@ -128,6 +128,36 @@ collisions             A commit armed against every second spare command, a spar
 saturation             With 12-bit bins, the same code on every clock: a 2^13-word record stops
                        the bin and ``ACCEPTED`` at 4,095, and in the longest record (2^32 words)
                        both stay there while ``ELIGIBLE`` goes on, up to a calibration reset
+unaligned              Every register read at each of the three unaligned byte addresses of its
+                       word, writes there to every read-write register (refused by the field value
+                       as at the aligned address) and to read-only ones (PSLVERR), CTRL, CMD and
+                       the IRQ_STATUS clear, table window writes and reads of the spare and a
+                       refused write to a live table, histogram window reads after a record and
+                       refused writes, and undefined addresses
+command_bits           ``STATUS`` set up in the init sweep and in its last and first cycles after
+                       it, CMD writes without a command bit or with byte 0 not strobed in the
+                       sweep (after BUSY and MULTIPLE) and after it (after a refused and an
+                       accepted command), leaving ``CMD_STATUS`` and ``IRQ_STATUS`` alone, and a
+                       COMMIT whose lane byte is not strobed going to lane 0
+irq_clear_meet         A ``CMD_REFUSED`` event cleared by a write one to three cycles after it,
+                       and a ``COMMIT`` event two cycles before to two cycles after the clear's
+                       access phase, set after the write from the access phase on
+hist_clear_wait        Absolute rounds over three sub-ADCs with CONTINUOUS, a short
+                       ``ACK_TIMEOUT`` and ``cal_ack`` held low and held high, and START in the
+                       init sweep: histogram reads during the back-to-back clears each complete
+                       within 2,072 cycles (and by init cycle 2,052 when waiting for the sweep),
+                       and STOP ends each round with ACK_TIMEOUT
+settings               ``RECORD_LOG2`` written in the calibration start and ``LANE_MASK`` after the
+                       START command cycle (record lengths and lanes of the round, with
+                       ``ACCEPTED`` and ``ELIGIBLE`` against the model), CONTINUOUS and the next
+                       round's mask written in the last calibration of a round, and cleared in
+                       the next, ROUND_DONE at each round's end, ``LIM_MIN_SPAN``, ``LIM_MIN_BIN``
+                       and ``LIM_INL`` written before and after the state that takes them, and
+                       ``OVR_CTRL.MODE`` written at known cycles through a record and after it
+reset_clear            A calibration reset 2 to 7 and 502 cycles after the START command cycle,
+                       with a record of one code in the histograms: RESET_ABORT every time, the
+                       histograms and ``ACCEPTED`` either kept or cleared together, and cleared at
+                       every offset after the first that clears
 plan_spur              One round on exact histograms with INL scaled by sin(2 pi i/16): the spur
                        falls 41 dB with the raw reference and 14 dB with a corrected one
 plan_drift             100 rounds of sampled 2^24-word records: the common curve keeps the noise of
