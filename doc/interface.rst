@@ -264,6 +264,13 @@ broadband input with margin, because shorter records leave histogram sampling no
 order as the residual mismatch. A record then takes 7.5 s a sub-ADC. The record opens a few
 cycles after the clear ends, and ``RECORD_INDEX`` tells which word was first.
 
+The first cycle of the clear (the cycle in which it is started) is the cycle after the first cycle,
+from the calibration start on, in which no commit is armed, the spare is in FREE or PREVIOUS, no
+CLAIM, COMMIT, REVERT or CANCEL is carried out and no table window write reaches the spare, and the
+histograms have been out of the init sweep and out of any clear for 4 cycles. When all of this
+already holds at the calibration start, the clear starts in the cycle after it, two cycles after the
+command cycle of START.
+
 Each eligible word gives two samples: the target sub-ADC's handled code to the target histogram, and
 the handled code of the reference sub-ADC to the reference histogram. Both are raw codes, never
 corrected values. A word is accepted into both histograms or into neither. It is not accepted when
@@ -415,6 +422,7 @@ Two timers apply, and an ``ACK_TIMEOUT`` of 0 disables both:
   through the guard window.
 
 A calibration that fails either way ends with ACK_TIMEOUT, and ``cal_req`` falls in the next cycle.
+A histogram clear that is running then runs on to its end.
 ``cal_req`` is low in relative mode, while ``rst_n`` is low, and from the cycle after a calibration
 reset, and ``cal_ack`` is ignored outside absolute calibrations.
 
