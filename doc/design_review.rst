@@ -165,8 +165,8 @@ The spacing between histogram clears was added after a formal proof of the histo
 #  Failing case                                                     Severity Fix                                              Covered by
 == ================================================================ ======== ================================================ ==========================================
 1  A window read waiting in a clear took its slot in the first      High     The scheduler starts a clear only after the      Formal task feed:clear_read; seq checker
-   cycle after it and was killed by the next calibration's clear             histograms have been out of the init sweep and   clear_spaced
-   pulse in the cycle after that. Absolute calibrations with                 any clear for 4 cycles. A read that waited has
+   cycle after it and was killed by the next calibration's clear             histograms have been out of the init sweep and   clear_spaced; hist_clear_wait (cal_ack
+   pulse in the cycle after that. Absolute calibrations with                 any clear for 4 cycles. A read that waited has   stuck low and high)
    ACK_TIMEOUT shorter than the clear (cal_ack stuck) start clear            answered by then.
    after clear, so with CONTINUOUS the read never completed and the
    host could not write STOP.
@@ -175,7 +175,7 @@ The spacing between histogram clears was added after a formal proof of the histo
    the read completes before the next clear was wrong, and two               later, before the next clear starts. The spacing
    sections gave different slot cycles for a read waiting for the            is the minimum, not widened.
    init sweep.
-3  A calibration reset whose command cycle is the first CLEAR cycle Low      The clear starts and runs to its end, and        None yet
-   could either suppress the clear pulse or let the clear run. The           RESET_ABORT is recorded, as for any calibration
-   two leave different histograms and counts.                                shown in CLEAR.
+3  A calibration reset whose command cycle is the first CLEAR cycle Low      The clear starts and runs to its end, and        reset_clear (calibration reset 2 to 7
+   could either suppress the clear pulse or let the clear run. The           RESET_ABORT is recorded, as for any calibration  cycles after the START command cycle, the
+   two leave different histograms and counts.                                shown in CLEAR.                                  first at the clear's first cycle)
 == ================================================================ ======== ================================================ ==========================================
