@@ -79,6 +79,14 @@ module ost_tb #(
     forever #1 clk = ~clk;
   end
 
+  // The nonblocking assignments of a process are committed by Verilator in statement order, not
+  // in the order they ran, so releasing psel at the end of a transfer and selecting the next one in
+  // the same time step left psel low. Starts and ends are counted apart instead, and each count
+  // takes one assignment a time step.
+  int unsigned transfers_started;
+  int unsigned transfers_ended;
+  assign psel = transfers_started != transfers_ended;
+
   // run state
   string test_name;
   int seed;
@@ -307,7 +315,7 @@ module ost_tb #(
     logic [APB_DATA_W-1:0] data_seen;
     logic error_seen;
     if (!aligned) @(posedge clk);
-    psel <= 1'b1;
+    transfers_started <= transfers_started + 1;
     penable <= 1'b0;
     pwrite <= write;
     paddr <= address;
@@ -335,9 +343,8 @@ module ost_tb #(
     error = error_seen;
     last_access_cycle = cycle;
     last_waits = waits;
-    psel <= 1'b0;
+    transfers_ended <= transfers_started;
     penable <= 1'b0;
-    pwrite <= 1'b0;
 
     // bounded window reads, a clear allowed for in the histogram bound
     if (!write && address >= TABLE_WINDOW)
@@ -782,7 +789,8 @@ module ost_tb #(
     latency_max = 0;
     first_output_cycle = -1;
     rst_n = 1'b0;
-    psel = 1'b0;
+    transfers_started = 0;
+    transfers_ended = 0;
     penable = 1'b0;
     pwrite = 1'b0;
     paddr = '0;

@@ -339,9 +339,8 @@ task automatic first_access_after_block_reset(input int kind, input bit early, i
     error = pslverr;
     last_access_cycle = cycle;
     last_waits = waits;
-    psel <= 1'b0;
+    transfers_ended <= transfers_started;
     penable <= 1'b0;
-    pwrite <= 1'b0;
   end else begin
     apb_transfer(write, address, value, 4'hF, 1'b1, data, error);
   end
@@ -389,7 +388,7 @@ task automatic block_reset_access(input int cycles, input int kind, input bit ea
   rst_n <= 1'b0;
   repeat (cycles - 1) @(posedge clk);
   if (early) begin
-    psel <= 1'b1;
+    transfers_started <= transfers_started + 1;
     penable <= 1'b0;
     pwrite <= kind == FIRST_COMMAND || kind == FIRST_TABLE_WRITE;
     paddr <= kind == FIRST_REGISTER ? REG_GENERATION : kind == FIRST_HIST ?
@@ -670,7 +669,7 @@ task automatic abandoned_read(input logic [15:0] address, input int wait_before,
   longint done;
   cycles = 1 + setup_draw(4);
   @(posedge clk);
-  psel <= 1'b1;
+  transfers_started <= transfers_started + 1;
   penable <= 1'b0;
   pwrite <= 1'b0;
   paddr <= address;
@@ -690,7 +689,7 @@ task automatic abandoned_read(input logic [15:0] address, input int wait_before,
        ));
   rst_n <= 1'b0;
   @(posedge clk);
-  psel <= 1'b0;
+  transfers_ended <= transfers_started;
   penable <= 1'b0;
   repeat (cycles - 1) @(posedge clk);
   rst_n <= 1'b1;

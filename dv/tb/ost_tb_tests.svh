@@ -1467,7 +1467,7 @@ task automatic test_reset_outputs();
 
     // setup phase next cycle, then the access phase and rst_n low together
     @(posedge clk);
-    psel <= 1'b1;
+    transfers_started <= transfers_started + 1;
     penable <= 1'b0;
     pwrite <= (run & 1) != 0;
     paddr <= (run & 1) != 0 ? REG_LIM_MIN_BIN : REG_GENERATION;
@@ -1477,9 +1477,8 @@ task automatic test_reset_outputs();
     penable <= 1'b1;
     rst_n   <= 1'b0;
     @(posedge clk);
-    psel <= 1'b0;
+    transfers_ended <= transfers_started;
     penable <= 1'b0;
-    pwrite <= 1'b0;
     repeat (cycles - 1) @(posedge clk);
     rst_n <= 1'b1;
     init_zero = cycle + 1;
