@@ -66,6 +66,21 @@ module ost_regs_checker (
   error_only_with_ready :
   assert property (@(posedge clk) pslverr |-> pready);
 
+  // Master side. The rst_n term keeps out the last cycle of rst_n, which the disable misses because
+  // it sees rst_n after the edge.
+  enable_only_with_select :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && penable |-> psel);
+
+  setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && psel && !penable |=> psel && penable);
+
+  access_held_until_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && psel && penable && !pready |=> psel && penable && $stable(
+      {paddr, pwrite, pstrb}
+  ));
+
   // a setup phase in rst_n counts, so an access phase in init cycle 0 completes at once
   register_access_without_wait :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
