@@ -40,6 +40,31 @@ one cycle a table word. Every window read is held to its bound: 8 cycles for a t
 histogram, and the end of the init sweep plus the bound when it meets the sweep. Tests that know no
 clear is running hold histogram reads to 24 cycles.
 
+Verilator (5.052) commits the nonblocking assignments of a process in the order of the statements,
+not in the order in which they ran. When one variable takes two of them in a time step, the later
+one in the source wins. In this loop ``select`` must stay high for three cycles, and under Verilator
+it is high for one:
+
+.. code-block:: systemverilog
+
+   initial begin
+     @(posedge clk);
+     repeat (3) begin
+       select <= 1'b1;
+       @(posedge clk);
+       select <= 1'b0;
+     end
+   end
+
+The APB driver met this on back-to-back transfers, because the end of one transfer releases ``psel``
+in the time step in which the next transfer selects it. ``psel`` stayed low while ``penable`` rose,
+so the slave saw no transfer and the driver waited for ``pready`` until its limit. The driver
+therefore derives ``psel`` from two counts, of transfers started and of transfers ended, each
+assigned at most once a time step, and leaves ``pwrite`` unchanged at the end of a transfer. The bus
+is then the same in both simulators in every cycle. ``ost_regs_checker`` also checks the master's
+side of APB4 (``penable`` only with ``psel``, an access phase after every setup phase, and the
+access held until ``pready``), so a driver fault of this kind fails the run in its first cycle.
+
 Top-level tests
 ===============
 
@@ -337,9 +362,7 @@ Results
 
 ``make coverage`` gives these figures, every cover point hit. ``dv/coverage/known_failures.txt`` lists
 the runs that fail under Verilator alone, with their reasons. They are reported and still count
-towards the figures, but do not fail the target. reset_phases is the one such run: from cycle
-33036 a register read never completes under Verilator, while the test passes in the simulator, and
-the cause is not yet found.
+towards the figures, but do not fail the target. The list is empty.
 
 =========== ================== ==================
 Unit        Lines              Branches

@@ -62,8 +62,7 @@ arithmetic in *Ostrich-CAL numerics* and the structure in *Ostrich-CAL architect
 
 ## Measured results
 
-Every feature of the requirements is in. The release is not named 1.0 while the Verilator failure
-of reset_phases (see Known issues) is unexplained. Each figure names the make target that measured
+Every feature of the requirements is in. Each figure names the make target that measured
 it. The requirements' figures come
 first. Synthesis figures are for the ASAP7 slow corner (RVT SS libraries) at 575 MHz, by the
 estimate of layout that synthesis makes, with 50 ps of setup uncertainty held back for the layout.
@@ -166,5 +165,4 @@ Tool versions, and which tool runs each step, are given in `tools/README.rst`.
 | A front end that breaks the 16-cycle cal_ack rule is not detected | abs_latency shows that 24 cycles of undelayed latency let 8 user words into each window and move the table by up to 2.1 LSB, and the calibration is still accepted. |
 | The design review's offset case runs on exact histograms | The 2 LSB offset case of the absolute review is checked in the model, because 2^17-word records on the RTL leave several LSB of reference sampling noise in relative mode. |
 | Formal proofs leave parts out | The solver and build, overrange handling, the LFSR and taps, the guard window, window reads that meet a clear and production sizes are not in the proofs. The histogram sum is proven directly at 4-bit codes and through the per-bin count at 6-bit codes. *Ostrich-CAL verification*, section *Formal*, lists what each proof covers. |
-| reset_phases fails under Verilator | In the coverage run a STATUS read set up at the end of the first record never completes (cycle 33036, from a random or a zero start), and every later register access hangs too. The test passes in the simulator, and the cause is not found, so a hang of the APB register path is not ruled out. The run is listed in `dv/coverage/known_failures.txt`, reported by `make coverage` but not failing it. |
 | init_commands assumes the production sweep | It is not run at the small size, because it expects a 2,048-cycle init sweep. |
