@@ -82,7 +82,7 @@ and BC (FF, 0.77 V, 25 C) corners, with the same 50 ps.
 | Each reset alone in mid-traffic, and an access in the first cycle after it | rst_n and the calibration reset in every calibration phase and around the selection cycle, each with five access kinds in the first cycle after | `make test` (reset_phases, reset_first_access) |
 | 575 MHz on ASAP7, layout with no negative slack | Setup +69.5 ps at WC and +305.3 ps at BC, hold +44.0 ps and +16.0 ps | `make layout` |
 | Invariants proven by SymbiYosys at 4 lanes and 5 tables | 17 tasks pass in about 3 minutes: every proof unbounded, the covers reached within their stated depths | `make formal` |
-| 90% of lines and branches | 99.8% of lines, 99.4% of branches, every cover point hit, with reset_phases failing under Verilator (Known issues) | `make coverage` |
+| 90% of lines and branches | 99.8% of lines, 99.4% of branches, every cover point hit, measured while reset_phases still failed under Verilator | `make coverage` |
 | 30 mutants | 29 killed, 1 proven equivalent | `make mutants` |
 
 | Further figure | Value | Target |
