@@ -362,7 +362,8 @@ Results
 
 ``make coverage`` gives these figures, every cover point hit. ``dv/coverage/known_failures.txt`` lists
 the runs that fail under Verilator alone, with their reasons. They are reported and still count
-towards the figures, but do not fail the target. The list is empty.
+towards the figures, but do not fail the target. The list is empty. The figures below were measured
+before the driver workaround above, while reset_phases still failed under Verilator.
 
 =========== ================== ==================
 Unit        Lines              Branches
