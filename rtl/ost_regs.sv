@@ -273,8 +273,10 @@ module ost_regs #(
 
   assign access  = psel && penable;
 
-  // read data is taken in the setup phase, so every register access completes in its access phase
-  assign capture = psel && !primed_q;
+  // Read data is taken in the setup phase, so every register access completes in its access phase.
+  // A setup phase held for more than one cycle, which APB4 does not allow, is taken again in each
+  // cycle, so one held through the end of rst_n cannot leave primed_q set with no access decoded.
+  assign capture = psel && (!penable || !primed_q);
 
   // A setup phase in the last cycle of rst_n primes the access phase that follows it, and an
   // access phase in rst_n is abandoned.

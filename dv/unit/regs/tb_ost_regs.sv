@@ -1924,6 +1924,26 @@ module tb_ost_regs;
     absolute_done();
   endtask
 
+  // a setup phase held over the last two cycles of rst_n, outside APB4, counts as one in the last
+  task automatic test_setup_held_in_reset();
+    @(negedge clk);
+    rst_n   = 1'b0;
+    psel    = 1'b1;
+    penable = 1'b0;
+    paddr   = 16'h000;
+    pwrite  = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n   = 1'b1;
+    penable = 1'b1;
+    @(posedge clk);
+    if (!pready || pslverr || prdata != 32'h4F53_5443) begin
+      fail("a read set up over two cycles of rst_n does not complete in init cycle 0");
+    end
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -2009,6 +2029,7 @@ module tb_ost_regs;
     test_absolute_progress();
     test_absolute_curve_reset();
     test_absolute_mode_sampled();
+    test_setup_held_in_reset();
 
     if (errors == 0) begin
       $display("PASS tb_ost_regs");
