@@ -441,7 +441,9 @@ APB timing
 The slave follows APB4. Register accesses complete in the access phase (``pready`` high at once).
 Window accesses hold ``pready`` low for wait states and every wait is bounded as given below.
 ``pprot`` is ignored. A transfer whose access phase meets ``rst_n`` low is abandoned, and the master
-starts it again after the reset. ``pslverr`` is high only with ``pready`` and is given for:
+starts it again after the reset. A setup phase in the last cycle of ``rst_n`` primes the access
+phase in init cycle 0. A setup phase held for more than one cycle, which APB4 does not allow, is
+taken as a setup phase in its last cycle, in ``rst_n`` too. ``pslverr`` is high only with ``pready`` and is given for:
 
 * an address outside every register and window,
 * a write to a read-only register or to the histogram window,
