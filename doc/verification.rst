@@ -35,10 +35,37 @@ The testbench runs in the simulator and in Verilator. Every run of ``make test``
 from a random two-state value, with assertions on. The testbench, the plant and the model follow the
 top's ``LANES`` and ``CODE_W``, and a line of the test list can set them, so that a test also runs on
 the small build (4 lanes, 6-bit codes, 5 tables). ``identity_commits``, ``host_commit``,
-``random_commits``, ``apb_errors``, ``reset_outputs`` and ``reset_first_access`` run on it. The init sweep and the histogram clear then take
-one cycle a table word. Every window read is held to its bound: 8 cycles for a table, 2,072 for a
+``random_commits``, ``apb_errors``, ``reset_outputs``, ``reset_first_access``, ``init_commands``,
+``reg_map``, ``unaligned``, ``command_bits`` and ``irq_clear_meet`` run on it. The init sweep and the histogram clear then take one cycle a table word.
+A line can also set ``BIN_W``, and ``saturation`` runs with 12-bit bins. Every window read is held
+to its bound: 8 cycles for a table, 2,072 for a
 histogram, and the end of the init sweep plus the bound when it meets the sweep. Tests that know no
 clear is running hold histogram reads to 24 cycles.
+
+Verilator (5.052) commits the nonblocking assignments of a process in the order of the statements,
+not in the order in which they ran. When one variable takes two of them in a time step, the later
+one in the source wins. In this loop ``select`` must stay high for three cycles, and under Verilator
+it is high for one:
+
+.. code-block:: systemverilog
+
+   initial begin
+     @(posedge clk);
+     repeat (3) begin
+       select <= 1'b1;
+       @(posedge clk);
+       select <= 1'b0;
+     end
+   end
+
+The APB driver met this on back-to-back transfers, because the end of one transfer releases ``psel``
+in the time step in which the next transfer selects it. ``psel`` stayed low while ``penable`` rose,
+so the slave saw no transfer and the driver waited for ``pready`` until its limit. The driver
+therefore derives ``psel`` from two counts, of transfers started and of transfers ended, each
+assigned at most once a time step, and leaves ``pwrite`` unchanged at the end of a transfer. The bus
+is then the same in both simulators in every cycle. ``ost_regs_checker`` also checks the master's
+side of APB4 (``penable`` only with ``psel``, an access phase after every setup phase, and the
+access held until ``pready``), so a driver fault of this kind fails the run in its first cycle.
 
 Top-level tests
 ===============
@@ -104,6 +131,58 @@ spare_access           Host writes to the spare in every spare state (PSLVERR an
 spurs                  A round over the 16 sub-ADCs (2^16-word records) with sine captures
                        before and after it, every live table read back at the end. Full length in
                        ``make spurs-acceptance``.
+reg_map                Every register's value after the init sweep, exactly, with reserved bits 0.
+                       Each read-write register written with fixed and random values and byte
+                       strobes, refused exactly when its field value after the strobes is. Writes
+                       to read-only registers, and accesses to every undefined word below the
+                       windows and to one word in 15 above them, end with PSLVERR. CTRL and CMD
+                       bits in bytes not written are ignored, a CMD write without a command bit
+                       leaves ``CMD_STATUS`` alone, and reads set up in a command cycle see only
+                       its result. On the small build also the narrower fields, a COMMIT to a lane
+                       past the build and the table window repeated through its range
+irq_events             ``IRQ_RAW`` for one cycle, ``IRQ_STATUS`` not yet in the command cycle, irq
+                       two cycles after the event and after an enable, W1C by bit and byte, and the
+                       event bits of an empty round, a round cut by the calibration reset, an
+                       accepted calibration and STOP in the first and in the last calibration
+collisions             A commit armed against every second spare command, a spare write and a
+                       record, which waits for the commit. The policy of the arming cycle, a
+                       cancel in the cycle of the selected word, in the selection cycle and after
+                       it, registers read two cycles after the selected word, a histogram read
+                       held by a clear (records of 2^10 to 2^14 words), and a host CLAIM in each
+                       cycle around the build's claim: OK before it, BUSY in it, NOT_ALLOWED after
+saturation             With 12-bit bins, the same code on every clock: a 2^13-word record stops
+                       the bin and ``ACCEPTED`` at 4,095, and in the longest record (2^32 words)
+                       both stay there while ``ELIGIBLE`` goes on, up to a calibration reset
+unaligned              Every register read at each of the three unaligned byte addresses of its
+                       word, writes there to every read-write register (refused by the field value
+                       as at the aligned address) and to read-only ones (PSLVERR), CTRL, CMD and
+                       the IRQ_STATUS clear, table window writes and reads of the spare and a
+                       refused write to a live table, histogram window reads after a record and
+                       refused writes, and undefined addresses
+command_bits           ``STATUS`` set up in the init sweep and in its last and first cycles after
+                       it, CMD writes without a command bit or with byte 0 not strobed in the
+                       sweep (after BUSY and MULTIPLE) and after it (after a refused and an
+                       accepted command), leaving ``CMD_STATUS`` and ``IRQ_STATUS`` alone, and a
+                       COMMIT whose lane byte is not strobed going to lane 0
+irq_clear_meet         A ``CMD_REFUSED`` event cleared by a write one to three cycles after it,
+                       and a ``COMMIT`` event two cycles before to two cycles after the clear's
+                       access phase, set after the write from the access phase on
+hist_clear_wait        Absolute rounds over three sub-ADCs with CONTINUOUS, a short
+                       ``ACK_TIMEOUT`` and ``cal_ack`` held low and held high, and START in the
+                       init sweep: histogram reads during the back-to-back clears each complete
+                       within 2,072 cycles (and by init cycle 2,052 when waiting for the sweep),
+                       and STOP ends each round with ACK_TIMEOUT
+settings               ``RECORD_LOG2`` written in the calibration start and ``LANE_MASK`` after the
+                       START command cycle (record lengths and lanes of the round, with
+                       ``ACCEPTED`` and ``ELIGIBLE`` against the model), CONTINUOUS and the next
+                       round's mask written in the last calibration of a round, and cleared in
+                       the next, ROUND_DONE at each round's end, ``LIM_MIN_SPAN``, ``LIM_MIN_BIN``
+                       and ``LIM_INL`` written before and after the state that takes them, and
+                       ``OVR_CTRL.MODE`` written at known cycles through a record and after it
+reset_clear            A calibration reset 2 to 7 and 502 cycles after the START command cycle,
+                       with a record of one code in the histograms: RESET_ABORT every time, the
+                       histograms and ``ACCEPTED`` either kept or cleared together, and cleared at
+                       every offset after the first that clears
 plan_spur              One round on exact histograms with INL scaled by sin(2 pi i/16): the spur
                        falls 41 dB with the raw reference and 14 dB with a corrected one
 plan_drift             100 rounds of sampled 2^24-word records: the common curve keeps the noise of
@@ -363,8 +442,9 @@ Result codes                      ``result_cg.result``         A calibration end
                                                                twelve result codes
 ================================= ============================ =====================================
 
-The longest record (2^32 words) cannot be simulated at 32-bit bins, so the saturation point is met in
-the hist bench, whose narrow bins saturate within a 2^14-word record.
+The longest record (2^32 words) cannot be simulated at 32-bit bins, and the histogram window cannot
+be written, so the saturation point is met by ``saturation`` at 12-bit bins and in the hist bench,
+whose narrow bins saturate within a 2^14-word record.
 
 Exclusions
 ----------
@@ -392,9 +472,8 @@ Results
 
 ``make coverage`` gives these figures, every cover point hit. ``dv/coverage/known_failures.txt`` lists
 the runs that fail under Verilator alone, with their reasons. They are reported and still count
-towards the figures, but do not fail the target. reset_phases is the one such run: from cycle
-33036 a register read never completes under Verilator, while the test passes in the simulator, and
-the cause is not yet found.
+towards the figures, but do not fail the target. The list is empty. The figures below were measured
+before the driver workaround above, while reset_phases still failed under Verilator.
 
 =========== ================== ==================
 Unit        Lines              Branches

@@ -283,6 +283,27 @@ void path_cases() {
   CHECK_EQ(model.expected_slot(15), 65520);
   CHECK_EQ(model.expected_slot(0), 16 * (4095 - 3000));
   CHECK_EQ(model.expected_slot_overrange(13), 1);
+
+  // an OVR_CTRL.MODE write acts from the word of its access phase on
+  model.reset();
+  model.schedule_overrange_mode(1, 2050);
+  codes.fill(0x900);
+  model.take(2048, codes, 1u << 5, false);
+  model.take(2049, codes, 1u << 5, false);
+  model.take(2050, codes, 1u << 5, false);
+  model.schedule_overrange_mode(0, 2052);
+  model.take(2051, codes, 1u << 5, false);
+  model.take(2052, codes, 1u << 5, false);
+  CHECK_EQ(model.output(2054, false), ost::kOutputOk);
+  CHECK_EQ(model.expected_slot(5), 16 * 0x900);
+  CHECK_EQ(model.output(2055, false), ost::kOutputOk);
+  CHECK_EQ(model.expected_slot(5), 16 * 0x900);
+  CHECK_EQ(model.output(2056, false), ost::kOutputOk);
+  CHECK_EQ(model.expected_slot(5), 65520);
+  CHECK_EQ(model.output(2057, false), ost::kOutputOk);
+  CHECK_EQ(model.expected_slot(5), 65520);
+  CHECK_EQ(model.output(2058, false), ost::kOutputOk);
+  CHECK_EQ(model.expected_slot(5), 16 * 0x900);
   CHECK_EQ(model.expected_slot_overrange(2), 0);
   CHECK_EQ(model.output(2057, false), ost::kOutputNoWord);
   std::array<uint8_t, ost::kModelLanes> twice = reversed;
@@ -640,7 +661,59 @@ void absolute_plant_cases() {
 
 }  // namespace
 
+uint32_t find_reset(const std::vector<ost::Register>& map, uint32_t offset, bool fields) {
+  for (const ost::Register& reg : map)
+    if (reg.offset == offset) return fields ? reg.fields : reg.reset;
+  return 0xDEADBEEF;
+}
+
+void register_cases() {
+  // production and small build
+  const std::vector<ost::Register> full = ost::register_map(16, 12, 32);
+  const std::vector<ost::Register> small = ost::register_map(4, 6, 32);
+  CHECK_EQ(full.size(), 55u);
+  CHECK_EQ(find_reset(full, 0x004, false), 0x20110C10);
+  CHECK_EQ(find_reset(small, 0x004, false), 0x20050604);
+  CHECK_EQ(find_reset(full, 0x01C, false), 0xFEDCBA98);
+  CHECK_EQ(find_reset(small, 0x018, false), 0x3210);
+  CHECK_EQ(find_reset(small, 0x01C, true), 0);
+  CHECK_EQ(find_reset(full, 0x08C, false), 0x0F0E0D0C);
+  CHECK_EQ(find_reset(small, 0x080, false), 0x03020100);
+  CHECK_EQ(find_reset(small, 0x084, true), 0);
+  CHECK_EQ(find_reset(small, 0x0A4, true), 0xFFFFFFFF);
+  CHECK_EQ(find_reset(small, 0x0A8, true), 0);
+  CHECK_EQ(find_reset(small, 0x044, false), 4);
+  CHECK_EQ(find_reset(small, 0x044, true), 0x7F);
+  CHECK_EQ(find_reset(full, 0x070, false), 0x00100000);
+  CHECK_EQ(find_reset(small, 0x00C, false), 0xF);
+
+  // refused field values
+  CHECK_EQ(ost::register_refused(0x010, 9), true);
+  CHECK_EQ(ost::register_refused(0x010, 0xFFFFFFE0 | 32), false);
+  CHECK_EQ(ost::register_refused(0x010, 33), true);
+  CHECK_EQ(ost::register_refused(0x014, 0xFFFF0000), true);
+  CHECK_EQ(ost::register_refused(0x104, 16), false);
+  CHECK_EQ(ost::register_refused(0x104, 0xE0 | 17), true);
+  CHECK_EQ(ost::register_refused(0x104, 4, 4), false);
+  CHECK_EQ(ost::register_refused(0x104, 5, 4), true);
+  CHECK_EQ(ost::register_refused(0x008, 0x9), true);
+  CHECK_EQ(ost::register_refused(0x008, 0x8), false);
+
+  // a narrow bin saturates and the word goes into neither histogram
+  ost::Model model;
+  model.set_bin_width(3);
+  std::array<uint16_t, ost::kModelLanes> codes{};
+  codes.fill(40);
+  for (int n = 0; n < 16; ++n) model.take(2048 + n, codes, 0, false);
+  CHECK_EQ(model.accumulate(0, 4, 2, 0xACE1), true);
+  CHECK_EQ(model.hist_bin(0, 40), 7);
+  CHECK_EQ(model.hist_bin(1, 40), 7);
+  CHECK_EQ(model.stats().accepted, 7);
+  CHECK_EQ(model.stats().eligible, 16);
+}
+
 int main() {
+  register_cases();
   lfsr_cases();
   fraction_cases();
   curve_cases();

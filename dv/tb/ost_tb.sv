@@ -2,7 +2,8 @@
 // Register reads return whole words and each test checks only the fields it is about.
 module ost_tb #(
     parameter int unsigned LANES  = ost_pkg::LANES,
-    parameter int unsigned CODE_W = ost_pkg::CODE_W
+    parameter int unsigned CODE_W = ost_pkg::CODE_W,
+    parameter int unsigned BIN_W  = ost_pkg::BIN_W
 );
   import ost_pkg::*;
   import ost_tb_pkg::*;
@@ -18,66 +19,15 @@ module ost_tb #(
   localparam int unsigned APB_WAIT_LIMIT = 2200;
   localparam int unsigned POLL_GAP = 16;
 
-  logic clk;
-  logic rst_n;
-  logic [LANES*CODE_W-1:0] adc_code;
-  logic [LANES-1:0] adc_overrange;
-  logic adc_valid;
-  logic acq_boundary;
-  logic [LANES*ENTRY_W-1:0] m_axis_tdata;
-  logic [USER_W-1:0] m_axis_tuser;
-  logic m_axis_tvalid;
-  logic [APB_ADDR_W-1:0] paddr;
-  logic psel;
-  logic penable;
-  logic pwrite;
-  logic [APB_DATA_W-1:0] pwdata;
-  logic [APB_DATA_W/8-1:0] pstrb;
-  logic [2:0] pprot;
-  logic [APB_DATA_W-1:0] prdata;
-  logic pready;
-  logic pslverr;
-  logic cal_req;
-  logic cal_ack;
-  logic irq;
+  `include "ost_tb_dut.svh"
 
-  // a synthesized netlist has no parameters left, and is always the production size
-  ost_top
-`ifndef OST_NETLIST
-  #(
-      .LANES (LANES),
-      .CODE_W(CODE_W)
-  )
-`endif
-  u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .adc_code     (adc_code),
-      .adc_overrange(adc_overrange),
-      .adc_valid    (adc_valid),
-      .acq_boundary (acq_boundary),
-      .m_axis_tdata (m_axis_tdata),
-      .m_axis_tuser (m_axis_tuser),
-      .m_axis_tvalid(m_axis_tvalid),
-      .paddr        (paddr),
-      .psel         (psel),
-      .penable      (penable),
-      .pwrite       (pwrite),
-      .pwdata       (pwdata),
-      .pstrb        (pstrb),
-      .pprot        (pprot),
-      .prdata       (prdata),
-      .pready       (pready),
-      .pslverr      (pslverr),
-      .cal_req      (cal_req),
-      .cal_ack      (cal_ack),
-      .irq          (irq)
-  );
-
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
+  // The nonblocking assignments of a process are committed by Verilator in statement order, not
+  // in the order they ran, so releasing psel at the end of a transfer and selecting the next one in
+  // the same time step left psel low. Starts and ends are counted apart instead, and each count
+  // takes one assignment a time step.
+  int unsigned transfers_started;
+  int unsigned transfers_ended;
+  assign psel = transfers_started != transfers_ended;
 
   // run state
   string test_name;
@@ -307,7 +257,7 @@ module ost_tb #(
     logic [APB_DATA_W-1:0] data_seen;
     logic error_seen;
     if (!aligned) @(posedge clk);
-    psel <= 1'b1;
+    transfers_started <= transfers_started + 1;
     penable <= 1'b0;
     pwrite <= write;
     paddr <= address;
@@ -335,9 +285,8 @@ module ost_tb #(
     error = error_seen;
     last_access_cycle = cycle;
     last_waits = waits;
-    psel <= 1'b0;
+    transfers_ended <= transfers_started;
     penable <= 1'b0;
-    pwrite <= 1'b0;
 
     // bounded window reads, a clear allowed for in the histogram bound
     if (!write && address >= TABLE_WINDOW)
@@ -754,11 +703,14 @@ module ost_tb #(
   `include "ost_tb_tests.svh"
   `include "ost_tb_abs_tests.svh"
   `include "ost_tb_host_tests.svh"
+  `include "ost_tb_spec_tests.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "identity";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     model_configure(LANES, CODE_W);
+    model_bin_width(BIN_W);
+    model_register_map(LANES, CODE_W, BIN_W);
     plant_reset(seed);
     errors = 0;
     cycle = 0;
@@ -782,7 +734,8 @@ module ost_tb #(
     latency_max = 0;
     first_output_cycle = -1;
     rst_n = 1'b0;
-    psel = 1'b0;
+    transfers_started = 0;
+    transfers_ended = 0;
     penable = 1'b0;
     pwrite = 1'b0;
     paddr = '0;
@@ -799,6 +752,7 @@ module ost_tb #(
     // rst_n is low from the start, so the random start state only meets the reset
     block_reset(4);
     if (absolute_test(test_name)) run_absolute_test();
+    else if (spec_test(test_name)) run_spec_test();
     else run_test();
     finish_test();
   end
