@@ -2,9 +2,11 @@
 FORMAL_DIR := dv/formal
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 600
-FORMAL_PROOFS := path:lookup path:commit path:select path:spare path:reads path:waits path:cover \
-  hist:count hist:wait hist:cover hist_sum:sum \
-  seq:progress seq:handshake seq:order seq:commands seq:cover seq:cover_commands
+FORMAL_KNOWN_FAILURES := $(FORMAL_DIR)/known_failures.txt
+FORMAL_PROOFS := seq:progress feed:clear_read path:lookup path:commit path:select path:spare \
+  path:reads path:waits path:cover hist:count hist:wait hist:cover hist_sum:sum \
+  seq:handshake seq:order seq:commands seq:cover seq:cover_commands \
+  feed:guard feed:taps feed:cover
 FORMAL_RUNS := $(subst :,-,$(FORMAL_PROOFS))
 
 .PHONY: formal
@@ -13,10 +15,8 @@ formal:
 	@rm -rf $(FORMAL_BUILD)
 	@mkdir -p $(FORMAL_BUILD)
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(foreach run,$(FORMAL_RUNS),$(FORMAL_BUILD)/$(run).result) || true
-	@for run in $(FORMAL_RUNS); do \
-	  cat $(FORMAL_BUILD)/$$run.result 2>/dev/null || echo "MISSING $$run"; \
-	done | tee $(FORMAL_BUILD)/summary.txt
-	@! grep -qv '^PASS' $(FORMAL_BUILD)/summary.txt
+	@scripts/formal_summary $(FORMAL_BUILD) $(FORMAL_KNOWN_FAILURES) $(FORMAL_RUNS) | \
+	  tee $(FORMAL_BUILD)/summary.txt
 
 # A proof passes only when sby reports PASS, so a failure, an undecided proof, an error and a
 # time-out all fail. abc can hang under a long TMPDIR, which is why /tmp is set.

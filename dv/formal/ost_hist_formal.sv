@@ -181,8 +181,12 @@ module ost_hist_formal #(
         assert ({u_hist.u_target.h3_addr, u_hist.u_target.h3_half} == taken_target[2]);
         assert ({u_hist.u_reference.h3_addr, u_hist.u_reference.h3_half} == taken_reference[2]);
       end
-      // a host read returns the bin with every increment accepted before its slot
-      if (hist_host.done && host_bin == watch_bin && !u_hist.clear_busy) begin
+      // a host read returns the bin with every increment accepted before its slot, and one that
+      // meets a clear is answered after it, or with its slot ahead of the clear
+      if (hist_host.done) begin
+        assert (!u_hist.clear_busy);
+      end
+      if (hist_host.done && host_bin == watch_bin) begin
         assert (hist_host.rdata == (host_select_reference ? reference_count[BIN_W-1:0] :
             target_count[BIN_W-1:0]));
       end

@@ -688,6 +688,8 @@ module ost_seq_formal #(
           end
         end
         assert (start == u_seq.calibration_start);
+        // the mode that gates the histograms is CTRL.MODE at that start
+        assert (u_seq.mode_q == mode_q);
         if (cal_reset_q) begin
           assert (!cal_req);
         end
