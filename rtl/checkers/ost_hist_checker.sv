@@ -8,11 +8,34 @@ module ost_hist_checker #(
 
     input logic clear,
     input logic clear_busy,
+    input logic init_busy,
     input logic accept,
     input logic accumulating,
     input logic solving,
     input logic [ost_pkg::COUNT_W-1:0] accepted,
     input logic [ost_pkg::COUNT_W-1:0] eligible,
+    input logic [ost_pkg::COUNT_W-1:0] overrange,
+    input logic overrange_h3,
+
+    // taps, the word leaving the guard delay line and its slot
+    input logic tap_valid,
+    input logic tap_in_record,
+    input logic [CODE_W-1:0] tap_target_code,
+    input logic tap_target_overrange,
+    input logic [CODE_W-1:0] tap_reference_code,
+    input logic gate,
+    input logic eligible_word,
+    input logic slot_valid,
+    input logic slot_in_record,
+    input logic [CODE_W-1:0] slot_target_code,
+    input logic slot_target_overrange,
+    input logic [CODE_W-1:0] slot_reference_code,
+    input logic word_take,
+    input logic host_take,
+    input logic target_issue,
+    input logic [CODE_W-1:0] target_issue_bin,
+    input logic reference_issue,
+    input logic [CODE_W-1:0] reference_issue_bin,
 
     input logic host_request,
     input logic host_done,
@@ -51,8 +74,15 @@ module ost_hist_checker #(
   localparam int unsigned FORWARD_DEPTH = 3;
 
   localparam int unsigned WAIT_W = $clog2(HOST_WAIT_LIMIT + 2);
+  // a read that meets a clear waits for its end: the clear plus 24 cycles from the access phase,
+  // of which the register stage takes one
+  localparam int unsigned CLEAR_WAIT_LIMIT = 2 ** ADDR_W + 23;
+  localparam int unsigned CLEAR_WAIT_W = $clog2(CLEAR_WAIT_LIMIT + 2);
+  localparam int unsigned GUARD_CYCLES = ost_pkg::ACK_GUARD;
 
   logic [WAIT_W-1:0] host_wait;
+  logic [CLEAR_WAIT_W-1:0] clear_wait;
+  logic [GUARD_CYCLES-1:0][2*CODE_W+2:0] tap_history;
   logic [PIPE_DEPTH-1:0] solving_history;
 
   // per histogram: accepted words of each bin, the memory image written so far and its sum
@@ -68,6 +98,23 @@ module ost_hist_checker #(
       host_wait <= '0;
     end else if (host_wait <= WAIT_W'(HOST_WAIT_LIMIT)) begin
       host_wait <= host_wait + 1'b1;
+    end
+  end
+
+  // tap words of the last 16 cycles
+  always_ff @(posedge clk) begin
+    tap_history <= {
+      tap_history[GUARD_CYCLES-2:0],
+      {tap_valid, tap_in_record, tap_target_code, tap_target_overrange, tap_reference_code}
+    };
+  end
+
+  // cycles a host request has waited, clears included
+  always_ff @(posedge clk) begin
+    if (!rst_n || init_busy || !host_request || host_done) begin
+      clear_wait <= '0;
+    end else if (clear_wait <= CLEAR_WAIT_W'(CLEAR_WAIT_LIMIT)) begin
+      clear_wait <= clear_wait + 1'b1;
     end
   end
 
@@ -148,6 +195,9 @@ module ost_hist_checker #(
   end
 
   // a host read returns its bin with every increment accepted before its slot
+  a_host_outside_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) host_done |-> !clear_busy);
+
   a_host_value :
   assert property (@(posedge clk) disable iff (!rst_n)
     host_done && !clear_busy |-> {1'b0, host_rdata} == host_expected);
@@ -181,6 +231,44 @@ module ost_hist_checker #(
 
   a_host_wait :
   assert property (@(posedge clk) disable iff (!rst_n) host_wait <= WAIT_W'(HOST_WAIT_LIMIT));
+
+  a_host_wait_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    clear_wait <= CLEAR_WAIT_W'(CLEAR_WAIT_LIMIT));
+
+  // the word at the slot is the tap word of 16 cycles before, and reaches the histograms only
+  // through the gate
+  a_slot_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_valid |-> tap_history[GUARD_CYCLES-1] ==
+    {1'b1, slot_in_record, slot_target_code, slot_target_overrange, slot_reference_code});
+
+  a_eligible_gate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    eligible_word |-> slot_valid && slot_in_record && gate);
+
+  // one sample per eligible word in each histogram, unless the slot went to a host read
+  a_eligible_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    eligible_word && accumulating |-> word_take != host_take);
+
+  a_word_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    word_take |-> eligible_word && target_issue && reference_issue &&
+    target_issue_bin == slot_target_code && reference_issue_bin == slot_reference_code);
+
+  a_accept_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> $past(word_take, 2));
+
+  // an accepted word counts as overrange by its target's bit
+  a_overrange_bit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept |-> overrange_h3 == $past(slot_target_overrange, 2));
+
+  a_overrange_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && accept && !clear |=>
+    overrange == $past(overrange) + ost_pkg::COUNT_W'($past(overrange_h3)));
 
   a_data_valid_target :
   assert property (@(posedge clk) disable iff (!rst_n) target_data_valid |-> target_result_valid);
@@ -253,11 +341,32 @@ bind ost_hist ost_hist_checker #(
     .kill                  (kill),
     .clear                 (ctrl.clear),
     .clear_busy            (clear_busy),
+    .init_busy             (init_busy),
     .accept                (accept),
     .accumulating          (ctrl.accumulating),
     .solving               (ctrl.solving),
     .accepted              (accepted_count),
     .eligible              (eligible_count),
+    .overrange             (overrange_count),
+    .overrange_h3          (overrange_h3),
+    .tap_valid             (tap.valid),
+    .tap_in_record         (tap.in_record),
+    .tap_target_code       (tap.target_code),
+    .tap_target_overrange  (tap.target_overrange),
+    .tap_reference_code    (tap.reference_code),
+    .gate                  (ctrl.gate),
+    .eligible_word         (eligible_slot),
+    .slot_valid            (slot_valid),
+    .slot_in_record        (slot_word.in_record),
+    .slot_target_code      (slot_word.target_code),
+    .slot_target_overrange (slot_word.target_overrange),
+    .slot_reference_code   (slot_word.reference_code),
+    .word_take             (word_take),
+    .host_take             (host_take),
+    .target_issue          (target_issue),
+    .target_issue_bin      ({target_issue_addr, target_issue_half}),
+    .reference_issue       (reference_issue),
+    .reference_issue_bin   ({reference_issue_addr, reference_issue_half}),
     .host_request          (host.request),
     .host_done             (host_done),
     .host_select_reference (host_select_reference),

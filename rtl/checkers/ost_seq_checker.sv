@@ -206,6 +206,15 @@ module ost_seq_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       absolute && record_open |-> gate == (cal_ack_sync && &ack_history_q));
 
+  // A word reaches the histograms in absolute mode only with ack high in the 33 cycles up to its
+  // slot, which is cal_ack at the port from 16 cycles before the word to 16 after it.
+  eligible_inside_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      absolute && eligible_word |-> cal_ack_sync && &ack_history_q);
+
+  gate_open_relative :
+  assert property (@(posedge clk) disable iff (!rst_n) record_open && !absolute |-> gate);
+
   request_falls_after_record :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && absolute && last_word |-> ##[1:REQUEST_FALL] !cal_req);
