@@ -8,14 +8,13 @@ cover
 mode prove
 guard: depth 4
 taps: depth 4
-clear_read: depth 48
 cover: mode cover
 cover: depth 80
 
 [engines]
 guard: abc pdr
 taps: smtbmc yices
-clear_read: smtbmc yices
+clear_read: abc pdr
 cover: smtbmc yices
 
 [script]
