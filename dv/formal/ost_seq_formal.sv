@@ -715,6 +715,11 @@ module ost_seq_formal #(
 `endif
 `ifdef PROOF_PROGRESS
       if (rst_n) begin
+        // the clear spacing against the clear model, without which pdr takes over twice as long
+        assert (u_seq.clear_quiet_q <= 3'(CLEAR_SPACING));
+        if (clear_busy_q && clear_age_q != '0) begin
+          assert (u_seq.clear_quiet_q == '0);
+        end
         assert (calibration_age_q <= AGE_W'(CALIBRATION_BOUND));
         assert (curve_state_age_q <= AGE_W'(CURVE_STATE_BOUND));
         assert (arm_owed_age_q <= AGE_W'(ARM_BOUND));
