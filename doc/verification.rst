@@ -419,12 +419,17 @@ which shows that it can fail. No row is waived.
 Formal
 ======
 
-``make formal`` proves the correction path, the histograms and the scheduler at the small size: 4
-lanes and so 5 tables, 6-bit codes (32 words a table) and, for the histograms, 3-bit bins. The
-proofs run in SymbiYosys on the SystemVerilog frontend of Yosys. Each is an sby task in
-``dv/formal/``, and the target fails unless every task reports PASS, so a failed, undecided or
-timed-out proof (600 s each) fails it. Results go to ``build/formal/summary.txt``. The whole
-target took 186 s on 2 cores, of which the scheduler's progress task took 153 s.
+``make formal`` proves the correction path, the histograms, the scheduler and the feed from the ADC
+port into the histograms at the small size: 4 lanes and so 5 tables, 6-bit codes (32 words a
+table) and, for the histograms, 3-bit bins. The proofs run in SymbiYosys on the SystemVerilog
+frontend of Yosys. Each is an sby task in ``dv/formal/``, and the target fails unless every task
+reports PASS, so a failed, undecided or timed-out proof (600 s each) fails it. A task listed in
+``dv/formal/known_failures.txt`` is still run and reported with its reason, but does not fail the
+target. Results go to ``build/formal/summary.txt``. The whole target took 439 s on 2 cores of a
+shared machine, of which the scheduler's progress task took 437 s and the feed's clear_read task
+140 s. Before the scheduler spaced its clears the progress task took 140 to 180 s and the target
+about 190 s. Since then the progress task has taken from 194 s to 437 s with its helpers, and up to
+586 s without them, so it runs close to its limit.
 
 Harnesses
 ---------
@@ -467,12 +472,27 @@ cycles of the previous one or of the record's opening, and while a calibration w
 spare is free of host commands, host writes and armed commits at least once in every 4 cycles.
 ``ACK_TIMEOUT`` is nonzero at the start of an absolute calibration.
 
+``ost_feed_formal`` instantiates ost_sync, ost_ingress, ost_hist and ost_seq, connected as in
+``ost_top``, so that a word can be followed from the ADC port and ``cal_ack`` into the histograms
+under the scheduler's own record, gate and clears. ``cal_ack`` is free in every cycle, so the proofs
+include glitches, drops and returns, and so are ``rst_n`` after the first cycle, the commands
+(calibration reset among them), the settings, ADC words, solver reads and histogram window reads.
+No commit is armed and the slot order stays at reset, which the histograms do not see. The tables,
+solver and build are free within the handshakes listed above for the scheduler proofs, without the
+answer bounds. Further assumptions:
+
+* A histogram window request is held, with its bin, until done and dropped in the cycle after.
+* While a window request is up, no command arrives and no setting changes, because APB carries one
+  transfer at a time.
+* ``RECORD_LOG2`` is 10 to 32 and ``LFSR_SEED`` is nonzero, as the registers allow.
+
 The memories are abstracted. ``dv/formal/ram/`` holds stand-ins for ``ost_ram_sp`` and
 ``ost_ram_1r1w`` that keep one word, at an address that the solver chooses freely in the first
 cycle and that is the same in every memory of a harness. A read of that word returns what was
 written to it, with the old data on a read of the word being written, as in the macro models. Any
 other read returns a free value. A property about the watched word therefore holds for every word.
 The sum proof keeps every word instead (``dv/formal/ram_image/``), so that it can add them up.
+The feed proofs use no memory content.
 
 Properties
 ----------
@@ -520,7 +540,10 @@ count      For the watched bin of each histogram, the bin with the write in     
            going to exactly one bin, the sum of each histogram equals its
            accepted count.
 wait       A histogram window read is answered within 19 cycles of its first      hist
-           waiting cycle outside a clear.
+           waiting cycle outside a clear. A read is never answered while a
+           clear is busy (count task), so one that meets a clear returns the
+           bin as counted since that clear, or, when its slot came first, as
+           it stood before it.
 sum        Outside a clear, the sum of all bins of each histogram, with the       hist
            write in flight applied, equals the accepted count. At 4-bit codes,
            because 6-bit codes were not decided within 400 s.
@@ -533,7 +556,28 @@ handshake  ``cal_req`` is low in ``rst_n``, from the cycle after a calibration  
            ack is still high in step 1 at s + T, or when ``cal_req`` is high
            with the record not full T cycles after the later of its rise and
            the last eligible word. ``cal_req`` is low in the next cycle. The
-           calibration start seen at the ports is the scheduler's own.
+           calibration start seen at the ports is the scheduler's own, and
+           the mode that gates the histograms is ``CTRL.MODE`` at that start.
+guard      A word reaches the histograms only 18 cycles after it was presented    seq, hist
+           at the port, with no ``rst_n`` since, and only inside its record.
+           While the calibration is absolute it does so only if ``cal_ack``
+           was high at the port in all 33 cycles from 16 before it to 16 after
+           it, and from the 35th cycle after ``rst_n`` the gate is exactly that
+           window. In relative mode the gate is open. A word is accepted into
+           the histograms only from such a slot.
+taps       Every word that reaches the histograms carries the handled code of     ingress, hist
+           the target sub-ADC of the word as it was presented, and, from the
+           record's first word on, the handled code of the reference sub-ADC
+           ``state[1:0]`` of the LFSR (x^16 + x^14 + x^13 + x^11 + 1, the seed
+           at the record's first word, one step after every valid word).
+           Overrange handling follows ``OVR_CTRL.MODE``. An eligible word
+           gives exactly one sample to each histogram, at those codes, unless
+           its slot went to a host read, and an accepted word adds one to
+           ``OVERRANGE_COUNT`` exactly when the target's overrange bit is set.
+clear_read A histogram window read is answered within 2^(CODE_W-1) + 23 cycles    hist
+           of its first waiting cycle outside the init sweep, clears included,
+           so within the clear plus 24 cycles of its access phase. At 4-bit
+           codes, where the bound is 31 cycles.
 progress   Every calibration ends (CAL_DONE or CAL_REFUSED, the result written    (none)
            in the next cycle) at most 40 cycles after its first busy cycle.
            SEQ_STATE CURVE lasts at most 4 cycles, and an accepted build is
@@ -586,8 +630,13 @@ handshake   abc pdr           Unbounded
 progress    abc pdr           Unbounded
 order       abc pdr           Unbounded
 commands    abc pdr           Unbounded
-cover       smtbmc, yices     Bounded, 48 steps (path), 72 steps (histograms), 40 steps (scheduler)
-                              and 24 steps (scheduler with registers)
+guard       abc pdr           Unbounded
+taps        smtbmc, yices     k-induction of length 4, unbounded
+clear_read  abc pdr           Unbounded, at 4-bit codes (6-bit codes were not decided within
+                              600 s)
+cover       smtbmc, yices     Bounded, 48 steps (path), 72 steps (histograms), 40 steps (scheduler),
+                              24 steps (scheduler with registers) and 80 steps (feed, at 4-bit
+                              codes, so that a clear takes 9 cycles)
 =========== ================= =====================================================================
 
 The lookup task assumes the spare properties, which the spare task proves on the same harness
@@ -597,16 +646,28 @@ the watched word once it has passed it, and every op on the watched word in h2, 
 stages holds the word as the ops before it left it (``ost_hist_pipe_formal``, bound to
 ``ost_hist_pipe``). The sum task carries the same helpers for every word
 (``ost_hist_pipe_image_formal``), and the select task relates the timeout count and the boundary
-memory of ost_ingress to the rule. The handshake task carries helper assertions that tie the scheduler's one timer
-to the reference: its count, its match flag and its sampled ``ACK_TIMEOUT`` against the cycles since
-s, since the rise of ``cal_req`` or since the last eligible word. The cover tasks show that the assumptions leave the interesting
-cases reachable: a marked word with a watched entry after a commit, a write into the retired table
-as the fence ends, a bin filled to saturation and then refusing a word, a window read of a counted
-bin, selections by the timeout and by a remembered pulse, and each wait at its bound. For the scheduler
-they reach an ACK_TIMEOUT in step 1 and one after an eligible word, a rise of ``cal_req`` with T above
-4, the fall of ``cal_req`` at a full record, an absolute calibration that is armed after its curve
-pass and ends with CAL_DONE, a clear after a wait for a curve pass, and command results from the
-registers, from the scheduler with OK, with BUSY outside the init sweep and for CURVE_CLEAR.
+memory of ost_ingress to the rule. The handshake task carries helper assertions that tie the
+scheduler's one timer to the reference: its count, its match flag and its sampled ``ACK_TIMEOUT``
+against the cycles since s, since the rise of ``cal_req`` or since the last eligible word. The
+progress task carries two on the clear spacing: the scheduler's count of quiet cycles is at most 4,
+and 0 once a clear has been busy for a cycle. Run alone, abc pdr took 496 s without them and 194 s
+with them. The guard task carries helper assertions that tie the stage-1, tap and guard delay line
+valid bits to the words taken at the port, the synchronizer and the scheduler's count of ack cycles
+to the port history of ``cal_ack``, and bound that count by 32. With them abc pdr decides in
+seconds, without them in about 90 s. The taps task follows one word, picked freely at the port,
+through stage 1, the taps, every stage of the guard delay line and h2 to h3, and relates the
+harness's own LFSR to that of ost_ingress once the record has begun. The cover tasks show that the
+assumptions leave the interesting cases reachable: a marked word with a watched entry after a
+commit, a write into the retired table as the fence ends, a bin filled to saturation and then
+refusing a word, a window read of a counted bin, selections by the timeout and by a remembered
+pulse, and each wait at its bound. For the scheduler they reach an ACK_TIMEOUT in step 1 and one
+after an eligible word, a rise of ``cal_req`` with T above 4, the fall of ``cal_req`` at a full
+record, an absolute calibration that is armed after its curve pass and ends with CAL_DONE, a clear
+after a wait for a curve pass, and command results from the registers, from the scheduler with OK,
+with BUSY outside the init sweep and for CURVE_CLEAR. For the feed they reach an eligible word in
+each mode, a word refused by the guard window in an open absolute record, an eligible word after ack
+dropped and returned within one record, an accepted overrange word of mode 1 whose reference sub-ADC
+is not the target, and a window read answered after waiting longer than a clear.
 
 Each proof was seen to fail on a fault planted in a copy of the RTL: the entry half taken from the
 wrong code bit, the table address taken from the wrong code bits, the marker taken from the
@@ -614,17 +675,33 @@ candidate instead of the selection, a remembered pulse ignored, a timeout one cy
 after a commit, the retired table left live, no write forwarding from the second write stage, no
 forwarding of the op ahead in h3, the saturation check on the wrong bin, an accept that ignores the
 reference histogram, a host read given the build's address or the build's table, a host read granted
-against a write, and host-copy writes that never yield to a waiting read. In the scheduler: no start pulse after an
-ACK_TIMEOUT in PREPARE (the fault found by the handshake task, which the progress task also shows as
-a calibration that never ends), a timer match one cycle early, ``cal_req`` raised without ack low,
-no timer restart at an eligible word, ``cal_req`` kept through a calibration reset, a start that
-skips the wait for a curve pass, the arming repeated in WAIT_COMMIT, a curve pass that is never
-seen to end, a statistics start that waits for a done in its own start cycle, a table command
-reported OK against a scheduler operation, and a result from the scheduler for ORDER_APPLY. The k-induction tasks
-report such a fault as undecided rather than with a trace, because their base case is shorter than
-reset and init sweep, and that fails the target too. A fence of one cycle instead of 4 still passes,
-because the last word that reads the retired table is issued in the selection cycle, so the fence of
-4 has 3 cycles of margin.
+against a write, and host-copy writes that never yield to a waiting read. In the scheduler: no start
+pulse after an ACK_TIMEOUT in PREPARE (the fault found by the handshake task, which the progress
+task also shows as a calibration that never ends), a timer match one cycle early, ``cal_req`` raised
+without ack low, no timer restart at an eligible word, ``cal_req`` kept through a calibration reset,
+a start that skips the wait for a curve pass, the arming repeated in WAIT_COMMIT, a curve pass that
+is never seen to end, a statistics start that waits for a done in its own start cycle, a table
+command reported OK against a scheduler operation, and a result from the scheduler for ORDER_APPLY.
+In the feed: a guard window of 31 cycles instead of 32, a guard delay line one stage short, a gate
+that takes ``CTRL.MODE`` as it stands instead of the calibration's mode, an ack count that is
+neither cleared by ack low nor by ``rst_n`` (each shown with a trace by the guard task), the LFSR's
+last tap on bit 11 instead of 10, the reference sub-ADC from LFSR bits 2:1, the seed ignored at the
+record's first word, overrange codes replaced by all ones whatever their top bit, and the target's
+overrange bit taken from the reference sub-ADC (each shown by the taps task as undecided, and the
+LFSR tap also with a trace by a 40-step bounded search). An LFSR that steps only while the record is
+open still passes, because only words of the record use it and the seed is loaded at the first. The
+k-induction tasks report such a fault as undecided rather than with a trace, because their base case
+is shorter than reset and init sweep, and that fails the target too. A fence of one cycle instead of
+4 still passes, because the last word that reads the retired table is issued in the selection cycle,
+so the fence of 4 has 3 cycles of margin.
+
+The clear_read task found a fault in the scheduler as it stood: an absolute calibration that ended
+with ACK_TIMEOUT inside its own clear left the next one waiting in PREPARE, which issued its clear
+pulse in the cycle after the clear ended and so cancelled a window read that had just taken its
+slot. With ``ACK_TIMEOUT`` below the clear length this repeats for every calibration of a round, and
+the read, with the APB port, waited without bound. The scheduler now keeps 4 quiet cycles between
+clears, and with a spacing of 1 in a copy a bounded search of the same property finds a 42-step
+trace again (a spacing of 2 is the least that holds to 48 steps).
 
 What the proofs leave out
 -------------------------
@@ -638,15 +715,20 @@ What the proofs leave out
   scheduler operations and window requests are free inputs, and the register stage around the
   window is added by hand above.
 * In the scheduler proofs, the units behind the scheduler are the models above. The spare's state
-  is free apart from ARMED, so the claim and the arming may be refused in any state. The guard
-  window and the gate are not proven here (the checker covers them in simulation), records are 1
+  is free apart from ARMED, so the claim and the arming may be refused in any state. Records are 1
   or 2 words long and ``ACK_TIMEOUT`` is at most 8, so the timer's count above 9 is not reached.
+  The guard window and the gate are proven in the feed harness, where the record and the timers
+  are the real ones.
 * The progress bounds hold for the assumed answer bounds only. With the production clear of 2,048
   cycles, records of 2^L words and a host that may hold the spare, a calibration can wait much
   longer or, in relative mode with the spare held, without end. Those bounds are not checked in
   simulation.
-* Overrange handling, slot order, the reference LFSR, the taps and the output overrange bits.
-* Solver reads of the histograms, and window reads that meet a clear (the 2,072-cycle bound).
+* Slot order, overrange handling on the output path and the output overrange bits. The feed
+  proofs cover overrange handling and the LFSR as far as the histograms see them, with the slot
+  order at reset.
+* Solver reads of the histograms.
+* The 2,072-cycle bound of a window read that meets a clear at 6-bit codes and above. It is
+  proven at 4-bit codes, where the clear is 8 words long.
 * Table window writes while the scheduler issues an operation in every cycle, which can hold them
   back without a bound.
 

@@ -165,6 +165,6 @@ Tool versions, and which tool runs each step, are given in `tools/README.rst`.
 | A gated absolute record's residual INL is not measured | The acceptance sine is continuous and each record is taken in one cal_ack window. Records cut into windows are checked bit for bit against the model (abs_ack_drop_return) but not for their INL. |
 | A front end that breaks the 16-cycle cal_ack rule is not detected | abs_latency shows that 24 cycles of undelayed latency let 8 user words into each window and move the table by up to 2.1 LSB, and the calibration is still accepted. |
 | The design review's offset case runs on exact histograms | The 2 LSB offset case of the absolute review is checked in the model, because 2^17-word records on the RTL leave several LSB of reference sampling noise in relative mode. |
-| Formal proofs leave parts out | The solver and build, overrange handling, the LFSR and taps, the guard window, window reads that meet a clear and production sizes are not in the proofs. The histogram sum is proven directly at 4-bit codes and through the per-bin count at 6-bit codes. *Ostrich-CAL verification*, section *Formal*, lists what each proof covers. |
+| Formal proofs leave parts out | The solver and build, solver reads of the histograms, slot order and overrange handling on the output path, and production sizes are not in the proofs. The guard window, the taps and the reference LFSR are proven with the slot order at reset, and the bound on a histogram window read that meets a clear at 4-bit codes only. The histogram sum is proven directly at 4-bit codes and through the per-bin count at 6-bit codes. *Ostrich-CAL verification*, section *Formal*, lists what each proof covers. |
 | reset_phases fails under Verilator | In the coverage run a STATUS read set up at the end of the first record never completes (cycle 33036, from a random or a zero start), and every later register access hangs too. The test passes in the simulator, and the cause is not found, so a hang of the APB register path is not ruled out. The run is listed in `dv/coverage/known_failures.txt`, reported by `make coverage` but not failing it. |
 | init_commands assumes the production sweep | It is not run at the small size, because it expects a 2,048-cycle init sweep. |
