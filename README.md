@@ -165,4 +165,4 @@ Tool versions, and which tool runs each step, are given in `tools/README.rst`.
 | The gated absolute acceptance misses 0.25 LSB | With each record cut into about 4,200 cal_ack windows, the residual INL is 0.407 LSB on the worst of 16 sub-ADCs. Each window ends part of the way through a cycle of the sine as the sub-ADC sees it, and with window lengths unrelated to the sine these part cycles add up in the cumulative histogram as a random walk. The acceptance sine (0.977 cycles a word for seed 1) is seen at 0.023 cycles a sample, so a part cycle holds up to 44 samples. The tables match the model bit for bit, so the block computes what the specification says. *Ostrich-CAL verification*, section *Gated record*, gives the figures. |
 | A front end that breaks the 16-cycle cal_ack rule is not detected | abs_latency shows that 24 cycles of undelayed latency let 8 user words into each window and move the table by up to 2.1 LSB, and the calibration is still accepted. |
 | The design review's offset case is checked on the RTL only on average | abs_review_offset runs it on the RTL at 2^20 words. Sub-ADCs 0 and 1 agree within 0.042 LSB at equal inputs, and the relative round moves sub-ADC 0 by -0.026 LSB on average, but single entries differ by up to 1.6 LSB, because the reference histograms of both records sample a random sub-ADC each word. The 0.25 LSB limit on every entry is checked on exact histograms in the model (abs_curve). |
-| Formal proofs leave parts out | The solver and build, overrange handling, the LFSR and taps, the guard window, window reads that meet a clear and production sizes are not in the proofs. The histogram sum is proven directly at 4-bit codes and through the per-bin count at 6-bit codes. *Ostrich-CAL verification*, section *Formal*, lists what each proof covers. |
+| Formal proofs leave parts out | The solver and build, solver reads of the histograms, slot order and overrange handling on the output path, and production sizes are not in the proofs. The guard window, the taps and the reference LFSR are proven with the slot order at reset, and the bound on a histogram window read that meets a clear at 4-bit codes only. The histogram sum is proven directly at 4-bit codes and through the per-bin count at 6-bit codes. *Ostrich-CAL verification*, section *Formal*, lists what each proof covers. |
