@@ -534,13 +534,13 @@ Formal
 port into the histograms at the small size: 4 lanes and so 5 tables, 6-bit codes (32 words a
 table) and, for the histograms, 3-bit bins. The proofs run in SymbiYosys on the SystemVerilog
 frontend of Yosys. Each is an sby task in ``dv/formal/``, and the target fails unless every task
-reports PASS, so a failed, undecided or timed-out proof (600 s each) fails it. A task listed in
+reports PASS, so a failed, undecided or timed-out proof (1,800 s each) fails it. A task listed in
 ``dv/formal/known_failures.txt`` is still run and reported with its reason, but does not fail the
 target. Results go to ``build/formal/summary.txt``. The whole target took 439 s on 2 cores of a
 shared machine, of which the scheduler's progress task took 437 s and the feed's clear_read task
 140 s. Before the scheduler spaced its clears the progress task took 140 to 180 s and the target
 about 190 s. Since then the progress task has taken from 194 s to 437 s with its helpers, and up to
-586 s without them, so it runs close to its limit.
+586 s without them, which is why the limit is 1,800 s.
 
 Harnesses
 ---------

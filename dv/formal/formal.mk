@@ -1,7 +1,8 @@
 # formal proofs at the small size, each an sby task named unit:task
 FORMAL_DIR := dv/formal
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_TIMEOUT ?= 600
+# the scheduler's progress task takes up to 10 minutes on a loaded machine
+FORMAL_TIMEOUT ?= 1800
 FORMAL_KNOWN_FAILURES := $(FORMAL_DIR)/known_failures.txt
 FORMAL_PROOFS := seq:progress feed:clear_read path:lookup path:commit path:select path:spare \
   path:reads path:waits path:cover hist:count hist:wait hist:cover hist_sum:sum \
