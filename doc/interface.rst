@@ -423,10 +423,12 @@ Two timers apply, and an ``ACK_TIMEOUT`` of 0 disables both:
 
 A calibration that fails either way ends with ACK_TIMEOUT, and ``cal_req`` falls in the next cycle.
 A histogram clear that is running then runs on to its end.
-Because ``cal_req`` rises at the start of the clear and no word is eligible before the record
-opens, the first eligible word reaches the histograms about 2,090 cycles after the rise (the clear
-and the guard delay) even with a front end that answers at once. An ``ACK_TIMEOUT`` below that plus
-the front end's response time ends every absolute calibration with ACK_TIMEOUT.
+``cal_req`` rises at the calibration start, and no word is eligible before the record opens, so
+the first eligible word reaches the histograms about 2,090 cycles after the rise (the clear and the
+guard delay) even with a front end that answers at once. A calibration that starts while the clear
+of the one before it still runs (after an ACK_TIMEOUT) first waits for that clear, which can add
+up to 2,052 cycles. An ``ACK_TIMEOUT`` below these figures plus the front end's response time ends
+the calibration with ACK_TIMEOUT.
 ``cal_req`` is low in relative mode, while ``rst_n`` is low, and from the cycle after a calibration
 reset, and ``cal_ack`` is ignored outside absolute calibrations.
 
