@@ -81,18 +81,18 @@ and BC (FF, 0.77 V, 25 C) corners, with the same 50 ps.
 | Solve within 16,384 cycles a sub-ADC after accumulation | Relative: about 10,450 cycles with the host slot, at most 11,455 with random stalls. Absolute: 11,071 cycles to the arming, curve pass included, with histogram reads back to back | `make unit-solve`, `make test` (abs_budget) |
 | Host reads any table or histogram while samples stream, factory load, revert | Every window read against the model and within its bound, spare writes in all six states, reverts and back | `make test` (hist_reads, spare_access, identity_commits, host_commit) |
 | Each reset alone in mid-traffic, and an access in the first cycle after it | rst_n and the calibration reset in every calibration phase and around the selection cycle, each with five access kinds in the first cycle after | `make test` (reset_phases, reset_first_access) |
-| 575 MHz on ASAP7, layout with no negative slack | Setup +69.5 ps at WC and +305.3 ps at BC, hold +44.0 ps and +16.0 ps | `make layout` |
+| 575 MHz on ASAP7, layout with no negative slack | Setup +98.4 ps at WC and +313.2 ps at BC, hold +12.2 ps and +20.3 ps | `make layout` |
 | Invariants proven by SymbiYosys at 4 lanes and 5 tables | 17 tasks pass in about 3 minutes: every proof unbounded, the covers reached within their stated depths | `make formal` |
 | 90% of lines and branches | 99.8% of lines, 99.4% of branches, every cover point hit, measured while reset_phases still failed under Verilator | `make coverage` |
 | 30 mutants | 29 killed, 1 proven equivalent | `make mutants` |
 
 | Further figure | Value | Target |
 |---|---|---|
-| Cells, of which registers | 70,180, of which 15,614 | `make synth` |
-| Area | 139,562 um2, with 36 `fakeram7_2048x39` and 32 `fakeregfile_128x64` | `make synth` |
-| Setup at 1,739 ps by the synthesis estimate | met with 24 ps to spare beyond the 50 ps uncertainty | `make synth` |
-| Cells after layout (fill and tap cells left out) | 87,484, area 142,515 um2, die 595.6 um square | `make layout` |
-| Router violations, routed nets | 0, and 93,184 of 93,184 signal nets routed | `make layout` |
+| Cells, of which registers | 70,067, of which 15,617 | `make synth` |
+| Area | 139,551 um2, with 36 `fakeram7_2048x39` and 32 `fakeregfile_128x64` | `make synth` |
+| Setup at 1,739 ps by the synthesis estimate | met with 3 ps to spare beyond the 50 ps uncertainty | `make synth` |
+| Cells after layout (fill and tap cells left out) | 87,083, area 142,461 um2, die 595.6 um square | `make layout` |
+| Router violations, routed nets | 0, and 92,778 of 92,778 signal nets routed | `make layout` |
 | Netlist against RTL | equivalent, synthesized and routed, every macro compared at its pins | `make eqcheck` |
 | Top-level test on the synthesized netlist, from unknown register values | identity passes | `make gate-sim` |
 | Register bits unknown after four clocks of reset | 12,712 in 175 registers, datapath registers and the registers' access state (`u_regs.primed_q`, `kind_q`, `error_q`), which takes the APB inputs in the last reset cycle | `make reset-check` |
