@@ -1,11 +1,12 @@
-# Top-level tests, with the bound checkers. Each line of dv/tests/list.txt is a run: its name, its seed, and
-# optionally parameters of the testbench top (LANES=4 CODE_W=6). The name is a test of the testbench, or a test
-# with a suffix after a dot (identity.2) for a further seed of that test or another build of it.
+# Top-level tests, with the bound checkers. Each line of the test list (TEST_LIST, dv/tests/list.txt unless
+# set) is a run: its name, its seed, and optionally parameters of the testbench top (LANES=4 CODE_W=6). The
+# name is a test of the testbench, or a test with a suffix after a dot (identity.2) for a further seed of that
+# test or another build of it.
 
 DV_BUILD ?= $(BUILD)/dv
 DV_FILE_LISTS := $(RTL_LIST) $(MACRO_LIST) dv/tb/tb.f
 DV_CPP := dv/model/ost_plant.cpp dv/model/ost_model.cpp dv/model/ost_dpi.cpp
-DV_RUNS := $(shell [ -f dv/tests/list.txt ] && sed -e 's/\#.*//' dv/tests/list.txt | \
+DV_RUNS := $(shell [ -f $(TEST_LIST) ] && sed -e 's/\#.*//' $(TEST_LIST) | \
   awk 'NF {params = ""; for (i = 3; i <= NF; i++) params = params (i > 3 ? "," : "") $$i; print $$1 ":" $$2 ":" params}')
 DV_COMMA := ,
 PYTHON ?= python3
