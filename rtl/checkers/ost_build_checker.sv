@@ -47,11 +47,11 @@ module ost_build_checker #(
 
   // table port handshakes
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_valid && !write_ready && !abort |=> write_valid && $stable(
+      rst_n && write_valid && !write_ready && !abort |=> write_valid && $stable(
       {write_addr, write_data}
   ));
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_valid && !read_ready && !abort |=> read_valid && $stable(
+      rst_n && read_valid && !read_ready && !abort |=> read_valid && $stable(
       {read_table, read_addr}
   ));
 
@@ -147,7 +147,7 @@ module ost_build_checker #(
       curve_running && !curve_done |=> !curve_valid || curve_done);
   assert property (@(posedge clk) disable iff (!rst_n) curve_done |-> curve_valid);
   assert property (@(posedge clk) disable iff (!rst_n)
-      curve_running && cal_reset |=> busy || curve_done);
+      rst_n && curve_running && cal_reset |=> busy || curve_done);
   assert property (@(posedge clk) disable iff (!rst_n) curve_clear |-> !curve_running);
   assert property (@(posedge clk) disable iff (!rst_n) curve_clear |=> !curve_valid);
 

@@ -174,7 +174,8 @@ module ost_hist_checker #(
     accumulating || clear_busy |-> !target_ready && !reference_ready);
 
   a_host_held :
-  assert property (@(posedge clk) disable iff (!rst_n) host_request && !host_done |=> host_request);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && host_request && !host_done |=> host_request);
 
   a_host_done_requested :
   assert property (@(posedge clk) disable iff (!rst_n) host_done |-> host_request);

@@ -378,7 +378,7 @@ module ost_seq_checker #(
 
   arm_after_build :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state == SEQ_SOLVE && !build_start && build_done && build_result == RESULT_OK &&
+      rst_n && state == SEQ_SOLVE && !build_start && build_done && build_result == RESULT_OK &&
       !absolute && !cal_reset |=> cal_reset || op == TABLE_OP_ARM_BUILD);
 
   arm_only_after_build :

@@ -79,11 +79,11 @@ module ost_solve_checker #(
 
   // histogram requests hold until taken
   assert property (@(posedge clk) disable iff (!rst_n)
-      target_valid && !target_ready && !abort |=> target_valid && $stable(
+      rst_n && target_valid && !target_ready && !abort |=> target_valid && $stable(
       target_addr
   ));
   assert property (@(posedge clk) disable iff (!rst_n)
-      reference_valid && !reference_ready && !abort |=> reference_valid && $stable(
+      rst_n && reference_valid && !reference_ready && !abort |=> reference_valid && $stable(
       reference_addr
   ));
 
@@ -112,7 +112,7 @@ module ost_solve_checker #(
 
   // match stream
   assert property (@(posedge clk) disable iff (!rst_n)
-      match_valid && !match_ready && !abort |=> match_valid
+      rst_n && match_valid && !match_ready && !abort |=> match_valid
       && $stable(
       {match_code, match_bin, match_fraction, match_last, match_level}
   ));
@@ -148,7 +148,7 @@ module ost_solve_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) stats_done |=> !stats_done);
   assert property (@(posedge clk) disable iff (!rst_n) match_done |=> !match_done);
   assert property (@(posedge clk) disable iff (!rst_n || abort)
-      stats_start && !busy |=> busy until stats_done);
+      rst_n && stats_start && !busy |=> busy until stats_done);
   assert property (@(posedge clk) disable iff (!rst_n) abort |=> !busy);
 
   // absolute prepass before the statistics result, and the sine path's operands
@@ -203,7 +203,7 @@ module ost_solve_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) curve_done |-> curve_running);
   assert property (@(posedge clk) disable iff (!rst_n) curve_done |=> !curve_done);
   assert property (@(posedge clk) disable iff (!rst_n)
-      curve_running && cal_reset |=> busy || curve_done);
+      rst_n && curve_running && cal_reset |=> busy || curve_done);
   assert property (@(posedge clk) disable iff (!rst_n) match_done |-> !curve_running);
 
 endmodule
