@@ -64,6 +64,10 @@ task automatic test_relcal_one_lane();
   valid_percent = 97;
   wait_init_done();
   lane = setup_draw(LANES);
+
+  // The INL limit is opened, because a 3 LSB plant and the sampling spread of the record can
+  // together reach it, and the calibration must be accepted.
+  set_limit(REG_LIM_INL, 'h400);
   calibrate_lane(lane, 17, random_seed(), result);
   if (result != int'(RESULT_OK))
     fail($sformatf("the model refused the calibration with %0d", result));
@@ -577,6 +581,10 @@ task automatic test_build_boundary();
   wait_init_done();
   lane = setup_draw(LANES);
 
+  // The INL limit is opened, because the sampling spread of the 2^14-word record can reach it and
+  // every build here must be accepted.
+  set_limit(REG_LIM_INL, 'h400);
+
   // boundary pulses a few hundred cycles apart, with and without words
   boundary_permille = 3;
   lfsr_seed = random_seed();
@@ -615,6 +623,7 @@ task automatic test_build_boundary();
   lfsr_seed = random_seed();
   start_calibration((lane + 9) % LANES, 14, lfsr_seed, 1);
   predict_calibration((lane + 9) % LANES, 14, lfsr_seed, result);
+  if (result != int'(RESULT_OK)) fail($sformatf("the model refused with %0d", result));
   poll_state(SEQ_WAIT_COMMIT, status);
   if (status[3:0] != SEQ_WAIT_COMMIT) fail("WAIT_COMMIT not seen");
   host_command(KIND_COMMIT, setup_draw(LANES));
