@@ -392,7 +392,9 @@ task automatic test_abs_refusals();
 
   plant_calibration_tone(2_047_500, OVERDRIVE_MILLI, 1, 3 << 13);
   abs_refusal(lane, 16, int'(RESULT_TONE_LOCKED), "tone at fs/16 drifting 1.5 cycles a record");
-  plant_calibration_tone(2_047_500, OVERDRIVE_MILLI, 1, 0);
+  // Held under full scale, because at the calibration amplitude a target that sits within about
+  // 8 degrees of a peak sees nothing but overrange and is refused with CLIPPING, which is checked first.
+  plant_calibration_tone(2_047_500, 2_000_000, 1, 0);
   abs_refusal(lane, 16, int'(RESULT_AMPLITUDE_LOW), "tone exactly at fs/16");
 
   plant_calibration_sine(2_047_500, 1_000_000, 1234);
@@ -789,6 +791,7 @@ task automatic budget_case(input int lane, input bit refuse, output longint elap
   read_wide(REG_RECORD_INDEX_LO, abs_record_index);
   result = model_calibrate_absolute(abs_record_index, 16, lane, lfsr_seed, 1, 1);
   if (result == int'(RESULT_OK)) model_arm_build(lane, 0);
+  else if (!refuse) fail($sformatf("the model refused with %0d", result));
   last = model_last_eligible_cycle();
   reads = 0;
   while (!abs_irq_seen) begin
