@@ -188,12 +188,42 @@ void Plant::step() {
   ++word_;
 }
 
+namespace {
+
+// some denominator of the frequency's continued fraction lies between low and high
+bool has_convergent_between(double frequency, double low, double high) {
+  double previous = 0.0;
+  double denominator = 1.0;
+  double rest = frequency;
+  for (int term = 0; term < 64 && rest > 0.0; ++term) {
+    rest = 1.0 / rest;
+    const double quotient = std::floor(rest);
+    rest -= quotient;
+    const double next = quotient * denominator + previous;
+    previous = denominator;
+    denominator = next;
+    if (denominator >= low && denominator <= high) return true;
+    if (denominator > high) return false;
+  }
+  return false;
+}
+
+}  // namespace
+
 // The frequency is the fractional part of m times the golden ratio in cycles per word, so no lane
-// sees the sine locked to its own sample rate.
+// sees the sine locked to its own sample rate. About one m in six puts the frequency so close to a
+// fraction of small denominator that a 2^16-word record visits only a few hundred phases and leaves
+// codes empty. Such an m is passed over for the next one that has a convergent between 2^13 and 2^16,
+// which keeps the largest phase gap of a record of 2^16 words or more under 2^-12 of a cycle (about
+// 3 LSB at mid-scale, which the noise fills).
 void Plant::set_calibration_sine(double center, double amplitude, int golden_multiple,
                                  double phase) {
   const double golden = (1.0 + std::sqrt(5.0)) / 2.0;
-  const double per_word = golden * golden_multiple - std::floor(golden * golden_multiple);
+  double per_word = 0.0;
+  for (int multiple = golden_multiple;; ++multiple) {
+    per_word = golden * multiple - std::floor(golden * multiple);
+    if (has_convergent_between(per_word, 0x1.0p13, 0x1.0p16)) break;
+  }
   calibration_ = Signal();
   calibration_.kind = kSignalSine;
   calibration_.center = center;
