@@ -899,6 +899,7 @@ task automatic op_absolute_calibration();
   longint failure;
   longint count;
   longint reset_cycle;
+  longint start_words;
   logic [31:0] status;
   string name;
   mode = setup_draw(MODES);
@@ -945,6 +946,7 @@ task automatic op_absolute_calibration();
   hist_known = 1'b0;
   event_counts[EVENT_ABSOLUTE]++;
   start_absolute(16'(1 << lane), record_log2, lfsr_seed, commit_policy, timeout);
+  start_words = model_word_count();
   if (mode == MODE_TIMEOUT) commit_policy = 0;
 
   // the calibration reset or rst_n in the accumulation
@@ -1008,6 +1010,14 @@ task automatic op_absolute_calibration();
   end else begin
     wait_record_closed(status);
     read_wide(REG_RECORD_INDEX_LO, abs_record_index);
+
+    // The test ends here, because the model cannot follow a calibration whose record never
+    // opened, and every later check would only fail in its wake.
+    if (abs_record_index < start_words) begin
+      fail($sformatf("%s: STATUS %h, no record opened since the start in cycle %0d (RECORD_INDEX %0d)",
+                     name, status, start_cycle, abs_record_index));
+      finish_test();
+    end
     failure =
         model_progress_failure(u_responder.request_rise, timeout, abs_record_index, record_log2);
     if (failure >= 0) begin
