@@ -117,6 +117,24 @@ plan_record            One round of sampled 2^30-word records on three random pl
 whole histograms, so they test the method at record lengths that the simulator cannot reach. The
 RTL is held to the same arithmetic bit for bit by the other tests.
 
+Beyond the seeds of the list, every test of the testbench except ``abs_acceptance`` was run once in
+the simulator on seeds 11 to 30, and the six tests of the small build on the same seeds (940 runs).
+The absolute tests were run again on seeds 1, 2 and 11 to 22 after the plant was corrected, and
+``relcal_one_lane``, ``build_boundary`` and ``commits_200`` on seeds 11 to 17 after their own
+corrections. Ten runs failed at first. Nine of them were faults of the checkers, the testbench or
+the plant. A one-cycle ``rst_n`` met a held-request property of the histogram checker that did not
+sample ``rst_n`` (``reset_first_access`` seed 11 on both builds), and the same form was corrected in
+the build, solve and scheduler checkers. The exactly locked tone put the target on a clipped peak,
+which is refused with CLIPPING before AMPLITUDE_LOW (``abs_refusals`` seed 14). Short records drew
+builds past ``LIM_INL`` (``build_boundary`` and ``relcal_one_lane`` seed 15). The calibration sine
+of four runs left codes empty (``abs_one_lane`` and ``abs_budget``, seeds 15 and 17). After these
+corrections those runs passed, and the list carries a failing seed of each. The tenth, ``commits_200`` seed 26,
+is listed as a known failure. An absolute calibration that starts while the clear of one that ended
+with ACK_TIMEOUT still runs stays in CLEAR for over 3,300 cycles, where the handshake of the
+interface reference opens its record 2,048 cycles after its start. In Verilator, the coverage build
+of the testbench ran 14 tests on seeds 2, 11 and 12 (18 runs). All passed except ``reset_phases``
+seed 11, which shows the STATUS read that never completes, as seed 1 does.
+
 Absolute mode
 =============
 
@@ -151,8 +169,11 @@ Part                  Contents
 ===================== ======================================================================
 Calibration sine      Centre 2047.5 LSB, amplitude 2068 LSB (1% over full scale), frequency
                       the fractional part of m times the golden ratio in cycles per word, with
-                      m drawn from 1,000 to 1,999. A tone of whole cycles per word with a slow
-                      drift stands for a locked tone.
+                      m drawn from 1,000 to 1,999. About one m in six lies so close to a
+                      fraction of small denominator that a 2^16-word record visits only a few
+                      hundred phases and leaves codes empty. Such an m is passed over for the
+                      next one with a continued-fraction denominator between 2^13 and 2^16. A
+                      tone of whole cycles per word with a slow drift stands for a locked tone.
 Sub-ADCs              Bows and steps up to 3 LSB, offsets up to 2 LSB and gains up to 0.1%
                       either way, 0.5 LSB rms noise
 Front end             ``ost_cal_responder`` answers ``cal_req`` after a set delay, switches
@@ -181,8 +202,8 @@ abs_curve             CURVE_VALID low during the curve pass and CURVE_CLEAR refu
                       exact histograms in the model, because 2^17 words leave several LSB
                       of reference sampling noise in relative mode.
 abs_refusals          TONE_LOCKED (a tone at fs/16 drifting 1.5 cycles a record),
-                      AMPLITUDE_LOW (a tone exactly at fs/16, half scale, and 1.5 LSB short
-                      of full scale with noise), CLIPPING (by the overrange count and by the end levels),
+                      AMPLITUDE_LOW (a tone exactly at fs/16 held under full scale, half
+                      scale, and 1.5 LSB short of full scale with noise), CLIPPING (by the overrange count and by the end levels),
                       MISSING_CODE, and the calibration reset in the accumulation (cal_req
                       low from the cycle after it) and in the build (2^17 words), each leaving
                       the map and every live table unchanged
