@@ -35,10 +35,37 @@ The testbench runs in the simulator and in Verilator. Every run of ``make test``
 from a random two-state value, with assertions on. The testbench, the plant and the model follow the
 top's ``LANES`` and ``CODE_W``, and a line of the test list can set them, so that a test also runs on
 the small build (4 lanes, 6-bit codes, 5 tables). ``identity_commits``, ``host_commit``,
-``random_commits``, ``apb_errors``, ``reset_outputs`` and ``reset_first_access`` run on it. The init sweep and the histogram clear then take
-one cycle a table word. Every window read is held to its bound: 8 cycles for a table, 2,072 for a
+``random_commits``, ``apb_errors``, ``reset_outputs``, ``reset_first_access``, ``init_commands``,
+``reg_map``, ``unaligned``, ``command_bits`` and ``irq_clear_meet`` run on it. The init sweep and the histogram clear then take one cycle a table word.
+A line can also set ``BIN_W``, and ``saturation`` runs with 12-bit bins. Every window read is held
+to its bound: 8 cycles for a table, 2,072 for a
 histogram, and the end of the init sweep plus the bound when it meets the sweep. Tests that know no
 clear is running hold histogram reads to 24 cycles.
+
+Verilator (5.052) commits the nonblocking assignments of a process in the order of the statements,
+not in the order in which they ran. When one variable takes two of them in a time step, the later
+one in the source wins. In this loop ``select`` must stay high for three cycles, and under Verilator
+it is high for one:
+
+.. code-block:: systemverilog
+
+   initial begin
+     @(posedge clk);
+     repeat (3) begin
+       select <= 1'b1;
+       @(posedge clk);
+       select <= 1'b0;
+     end
+   end
+
+The APB driver met this on back-to-back transfers, because the end of one transfer releases ``psel``
+in the time step in which the next transfer selects it. ``psel`` stayed low while ``penable`` rose,
+so the slave saw no transfer and the driver waited for ``pready`` until its limit. The driver
+therefore derives ``psel`` from two counts, of transfers started and of transfers ended, each
+assigned at most once a time step, and leaves ``pwrite`` unchanged at the end of a transfer. The bus
+is then the same in both simulators in every cycle. ``ost_regs_checker`` also checks the master's
+side of APB4 (``penable`` only with ``psel``, an access phase after every setup phase, and the
+access held until ``pready``), so a driver fault of this kind fails the run in its first cycle.
 
 Top-level tests
 ===============
@@ -104,6 +131,58 @@ spare_access           Host writes to the spare in every spare state (PSLVERR an
 spurs                  A round over the 16 sub-ADCs (2^16-word records) with sine captures
                        before and after it, every live table read back at the end. Full length in
                        ``make spurs-acceptance``.
+reg_map                Every register's value after the init sweep, exactly, with reserved bits 0.
+                       Each read-write register written with fixed and random values and byte
+                       strobes, refused exactly when its field value after the strobes is. Writes
+                       to read-only registers, and accesses to every undefined word below the
+                       windows and to one word in 15 above them, end with PSLVERR. CTRL and CMD
+                       bits in bytes not written are ignored, a CMD write without a command bit
+                       leaves ``CMD_STATUS`` alone, and reads set up in a command cycle see only
+                       its result. On the small build also the narrower fields, a COMMIT to a lane
+                       past the build and the table window repeated through its range
+irq_events             ``IRQ_RAW`` for one cycle, ``IRQ_STATUS`` not yet in the command cycle, irq
+                       two cycles after the event and after an enable, W1C by bit and byte, and the
+                       event bits of an empty round, a round cut by the calibration reset, an
+                       accepted calibration and STOP in the first and in the last calibration
+collisions             A commit armed against every second spare command, a spare write and a
+                       record, which waits for the commit. The policy of the arming cycle, a
+                       cancel in the cycle of the selected word, in the selection cycle and after
+                       it, registers read two cycles after the selected word, a histogram read
+                       held by a clear (records of 2^10 to 2^14 words), and a host CLAIM in each
+                       cycle around the build's claim: OK before it, BUSY in it, NOT_ALLOWED after
+saturation             With 12-bit bins, the same code on every clock: a 2^13-word record stops
+                       the bin and ``ACCEPTED`` at 4,095, and in the longest record (2^32 words)
+                       both stay there while ``ELIGIBLE`` goes on, up to a calibration reset
+unaligned              Every register read at each of the three unaligned byte addresses of its
+                       word, writes there to every read-write register (refused by the field value
+                       as at the aligned address) and to read-only ones (PSLVERR), CTRL, CMD and
+                       the IRQ_STATUS clear, table window writes and reads of the spare and a
+                       refused write to a live table, histogram window reads after a record and
+                       refused writes, and undefined addresses
+command_bits           ``STATUS`` set up in the init sweep and in its last and first cycles after
+                       it, CMD writes without a command bit or with byte 0 not strobed in the
+                       sweep (after BUSY and MULTIPLE) and after it (after a refused and an
+                       accepted command), leaving ``CMD_STATUS`` and ``IRQ_STATUS`` alone, and a
+                       COMMIT whose lane byte is not strobed going to lane 0
+irq_clear_meet         A ``CMD_REFUSED`` event cleared by a write one to three cycles after it,
+                       and a ``COMMIT`` event two cycles before to two cycles after the clear's
+                       access phase, set after the write from the access phase on
+hist_clear_wait        Absolute rounds over three sub-ADCs with CONTINUOUS, a short
+                       ``ACK_TIMEOUT`` and ``cal_ack`` held low and held high, and START in the
+                       init sweep: histogram reads during the back-to-back clears each complete
+                       within 2,072 cycles (and by init cycle 2,052 when waiting for the sweep),
+                       and STOP ends each round with ACK_TIMEOUT
+settings               ``RECORD_LOG2`` written in the calibration start and ``LANE_MASK`` after the
+                       START command cycle (record lengths and lanes of the round, with
+                       ``ACCEPTED`` and ``ELIGIBLE`` against the model), CONTINUOUS and the next
+                       round's mask written in the last calibration of a round, and cleared in
+                       the next, ROUND_DONE at each round's end, ``LIM_MIN_SPAN``, ``LIM_MIN_BIN``
+                       and ``LIM_INL`` written before and after the state that takes them, and
+                       ``OVR_CTRL.MODE`` written at known cycles through a record and after it
+reset_clear            A calibration reset 2 to 7 and 502 cycles after the START command cycle,
+                       with a record of one code in the histograms: RESET_ABORT every time, the
+                       histograms and ``ACCEPTED`` either kept or cleared together, and cleared at
+                       every offset after the first that clears
 plan_spur              One round on exact histograms with INL scaled by sin(2 pi i/16): the spur
                        falls 41 dB with the raw reference and 14 dB with a corrected one
 plan_drift             100 rounds of sampled 2^24-word records: the common curve keeps the noise of
@@ -181,7 +260,10 @@ Front end             ``ost_cal_responder`` answers ``cal_req`` after a set dela
                       before the first sine word. It can add a front-end latency with
                       ``cal_ack`` delayed to match or not, a one-cycle glitch, an early drop
                       with or without return, toggling, a pulse inside the clear and a slow
-                      fall.
+                      fall. For a gated record it switches the sine in only during windows
+                      and gaps drawn from a generator of its own, seeded with the seed and
+                      the sub-ADC, with each ``cal_ack`` edge placed anywhere the 16-cycle
+                      rule allows. The sine runs on through the gaps.
 ===================== ======================================================================
 
 Tests
@@ -229,7 +311,21 @@ abs_latency           24 cycles of front-end latency with ``cal_ack`` delayed to
 abs_budget            From the last eligible word to the arming, and to a refusal, with
                       histogram reads back to back
 abs_acceptance        The acceptance checks on 2 sub-ADCs with 2^20-word records
+abs_review_offset     The offset case of the design review at 2^20 words: sub-ADC 0 2 LSB
+                      up, absolute tables of sub-ADCs 0 and 1 within 0.1 LSB of each other
+                      at equal inputs, then a relative round of sub-ADC 0 through the
+                      written curve on one period of a slow sine, whose table must stay
+                      within 0.5 LSB of its absolute one on average over codes 250 to 3849
+abs_gated             The acceptance checks with the sine gated, and the record's words and
+                      windows checked against the sine (``make absolute-acceptance-gated``
+                      only)
 ===================== ======================================================================
+
+abs_review_offset measured 0.042 LSB between sub-ADCs 0 and 1 at equal inputs and a mean shift of
+-0.026 LSB, against 2 LSB and 1.9 LSB in the failing case. Single entries of the relative table
+still differ from the absolute ones by up to 1.6 LSB, because the reference histograms of both
+records sample a random sub-ADC each word. The review's limit of 0.25 LSB on every entry is
+therefore checked on exact histograms in the model (abs_curve), not on the RTL.
 
 Acceptance
 ----------
@@ -264,6 +360,44 @@ bit for bit, and the run takes about half an hour with two simulations at a time
 ``abs_budget`` measured 11,071 cycles from the last eligible word to the arming, curve pass
 included, and 6,681 cycles to an INL_LIMIT refusal, with histogram reads back to back (one every
 16 cycles during the solve), against 16,384.
+
+Gated record
+------------
+
+In the oscilloscope the calibration sine is switched in only during holdoff, so a record is
+normally taken in many windows of ``cal_ack``. ``make absolute-acceptance-gated`` calibrates the
+same 16 sub-ADCs with the sine gated. Each window lasts 2,000 to 6,000 cycles and each gap of user
+signal 500 to 4,500 cycles, and ``cal_ack`` rises 0 to 16 cycles before a window's first sine word
+and falls 0 to 15 cycles after its last. The calibration sine runs on through the gaps, as a
+free-running oscillator does. A 2^24-word record then spans about 4,200 windows (4,193 to 4,266
+for seed 1). The test (abs_gated) checks that the first 2^22 eligible words of each record are
+sine words, which is as many as the model keeps the cycles of, that the guarded span of every
+window lies within the sine, and that the record spans at least one window for every 6,000
+eligible words. The script and its limits are those of the continuous run.
+
+==================================== ============= =========== =========================
+Run                                  Residual INL  Model       Target
+==================================== ============= =========== =========================
+``make absolute-acceptance-gated``   0.407 LSB     0.040 LSB   0.25 LSB, 1/16 LSB
+(16 sub-ADCs, 2^24 words)
+==================================== ============= =========== =========================
+
+The gated run misses the residual INL target on 3 of the 16 sub-ADCs (0.407, 0.261 and 0.257 LSB,
+with a median of 0.165 LSB over the 16), while every table matched the model bit for bit and the
+floating-point model agrees. The run took about an hour with two simulations at a time.
+
+The error comes from the phase of the sine, not from the block. The eligible words of a window end
+part of the way through a cycle of the sine as a sub-ADC sees it, and that part cycle adds counts
+over a wide range of codes. Because the window lengths are unrelated to the sine, these part cycles
+add up in the cumulative histogram as a random walk over the roughly 4,200 windows, whereas one
+long window samples the phase evenly. The sine of seed 1 (m = 1385) runs at 0.977 cycles a word,
+so each sub-ADC sees it at 0.023 cycles a sample and a part cycle holds up to 44 samples. The
+resulting error is smooth over the codes, 0.025 to 0.244 LSB rms, and differs from one sub-ADC's
+windows to the next. The guard window only shortens each window by 33 words and plays no further
+part. A sine at m = 1 (0.618 cycles a word), whose phase steps fill a cycle evenly within a few
+samples, gives 0.102 LSB on sub-ADC 15 and 0.095 LSB on sub-ADC 4 with the same windows
+(``make build/dv/absolute-gated/lane15/levels.txt ABSOLUTE_GOLDEN_MULTIPLE=1``, and likewise
+``lane4``).
 
 Unit benches
 ============
@@ -329,8 +463,9 @@ Result codes                      ``result_cg.result``         A calibration end
                                                                twelve result codes
 ================================= ============================ =====================================
 
-The longest record (2^32 words) cannot be simulated at 32-bit bins, so the saturation point is met in
-the hist bench, whose narrow bins saturate within a 2^14-word record.
+The longest record (2^32 words) cannot be simulated at 32-bit bins, and the histogram window cannot
+be written, so the saturation point is met by ``saturation`` at 12-bit bins and in the hist bench,
+whose narrow bins saturate within a 2^14-word record.
 
 Exclusions
 ----------
@@ -358,9 +493,8 @@ Results
 
 ``make coverage`` gives these figures, every cover point hit. ``dv/coverage/known_failures.txt`` lists
 the runs that fail under Verilator alone, with their reasons. They are reported and still count
-towards the figures, but do not fail the target. reset_phases is the one such run: from cycle
-33036 a register read never completes under Verilator, while the test passes in the simulator, and
-the cause is not yet found.
+towards the figures, but do not fail the target. The list is empty. The figures below were measured
+before the driver workaround above, while reset_phases still failed under Verilator.
 
 =========== ================== ==================
 Unit        Lines              Branches
@@ -417,12 +551,17 @@ which shows that it can fail. No row is waived.
 Formal
 ======
 
-``make formal`` proves the correction path, the histograms and the scheduler at the small size: 4
-lanes and so 5 tables, 6-bit codes (32 words a table) and, for the histograms, 3-bit bins. The
-proofs run in SymbiYosys on the SystemVerilog frontend of Yosys. Each is an sby task in
-``dv/formal/``, and the target fails unless every task reports PASS, so a failed, undecided or
-timed-out proof (600 s each) fails it. Results go to ``build/formal/summary.txt``. The whole
-target took 186 s on 2 cores, of which the scheduler's progress task took 153 s.
+``make formal`` proves the correction path, the histograms, the scheduler and the feed from the ADC
+port into the histograms at the small size: 4 lanes and so 5 tables, 6-bit codes (32 words a
+table) and, for the histograms, 3-bit bins. The proofs run in SymbiYosys on the SystemVerilog
+frontend of Yosys. Each is an sby task in ``dv/formal/``, and the target fails unless every task
+reports PASS, so a failed, undecided or timed-out proof (1,800 s each) fails it. A task listed in
+``dv/formal/known_failures.txt`` is still run and reported with its reason, but does not fail the
+target. Results go to ``build/formal/summary.txt``. The whole target took 439 s on 2 cores of a
+shared machine, of which the scheduler's progress task took 437 s and the feed's clear_read task
+140 s. Before the scheduler spaced its clears the progress task took 140 to 180 s and the target
+about 190 s. Since then the progress task has taken from 194 s to 437 s with its helpers, and up to
+586 s without them, which is why the limit is 1,800 s.
 
 Harnesses
 ---------
@@ -465,12 +604,27 @@ cycles of the previous one or of the record's opening, and while a calibration w
 spare is free of host commands, host writes and armed commits at least once in every 4 cycles.
 ``ACK_TIMEOUT`` is nonzero at the start of an absolute calibration.
 
+``ost_feed_formal`` instantiates ost_sync, ost_ingress, ost_hist and ost_seq, connected as in
+``ost_top``, so that a word can be followed from the ADC port and ``cal_ack`` into the histograms
+under the scheduler's own record, gate and clears. ``cal_ack`` is free in every cycle, so the proofs
+include glitches, drops and returns, and so are ``rst_n`` after the first cycle, the commands
+(calibration reset among them), the settings, ADC words, solver reads and histogram window reads.
+No commit is armed and the slot order stays at reset, which the histograms do not see. The tables,
+solver and build are free within the handshakes listed above for the scheduler proofs, without the
+answer bounds. Further assumptions:
+
+* A histogram window request is held, with its bin, until done and dropped in the cycle after.
+* While a window request is up, no command arrives and no setting changes, because APB carries one
+  transfer at a time.
+* ``RECORD_LOG2`` is 10 to 32 and ``LFSR_SEED`` is nonzero, as the registers allow.
+
 The memories are abstracted. ``dv/formal/ram/`` holds stand-ins for ``ost_ram_sp`` and
 ``ost_ram_1r1w`` that keep one word, at an address that the solver chooses freely in the first
 cycle and that is the same in every memory of a harness. A read of that word returns what was
 written to it, with the old data on a read of the word being written, as in the macro models. Any
 other read returns a free value. A property about the watched word therefore holds for every word.
 The sum proof keeps every word instead (``dv/formal/ram_image/``), so that it can add them up.
+The feed proofs use no memory content.
 
 Properties
 ----------
@@ -518,7 +672,10 @@ count      For the watched bin of each histogram, the bin with the write in     
            going to exactly one bin, the sum of each histogram equals its
            accepted count.
 wait       A histogram window read is answered within 19 cycles of its first      hist
-           waiting cycle outside a clear.
+           waiting cycle outside a clear. A read is never answered while a
+           clear is busy (count task), so one that meets a clear returns the
+           bin as counted since that clear, or, when its slot came first, as
+           it stood before it.
 sum        Outside a clear, the sum of all bins of each histogram, with the       hist
            write in flight applied, equals the accepted count. At 4-bit codes,
            because 6-bit codes were not decided within 400 s.
@@ -531,7 +688,28 @@ handshake  ``cal_req`` is low in ``rst_n``, from the cycle after a calibration  
            ack is still high in step 1 at s + T, or when ``cal_req`` is high
            with the record not full T cycles after the later of its rise and
            the last eligible word. ``cal_req`` is low in the next cycle. The
-           calibration start seen at the ports is the scheduler's own.
+           calibration start seen at the ports is the scheduler's own, and
+           the mode that gates the histograms is ``CTRL.MODE`` at that start.
+guard      A word reaches the histograms only 18 cycles after it was presented    seq, hist
+           at the port, with no ``rst_n`` since, and only inside its record.
+           While the calibration is absolute it does so only if ``cal_ack``
+           was high at the port in all 33 cycles from 16 before it to 16 after
+           it, and from the 35th cycle after ``rst_n`` the gate is exactly that
+           window. In relative mode the gate is open. A word is accepted into
+           the histograms only from such a slot.
+taps       Every word that reaches the histograms carries the handled code of     ingress, hist
+           the target sub-ADC of the word as it was presented, and, from the
+           record's first word on, the handled code of the reference sub-ADC
+           ``state[1:0]`` of the LFSR (x^16 + x^14 + x^13 + x^11 + 1, the seed
+           at the record's first word, one step after every valid word).
+           Overrange handling follows ``OVR_CTRL.MODE``. An eligible word
+           gives exactly one sample to each histogram, at those codes, unless
+           its slot went to a host read, and an accepted word adds one to
+           ``OVERRANGE_COUNT`` exactly when the target's overrange bit is set.
+clear_read A histogram window read is answered within 2^(CODE_W-1) + 23 cycles    hist
+           of its first waiting cycle outside the init sweep, clears included,
+           so within the clear plus 24 cycles of its access phase. At 4-bit
+           codes, where the bound is 31 cycles.
 progress   Every calibration ends (CAL_DONE or CAL_REFUSED, the result written    (none)
            in the next cycle) at most 40 cycles after its first busy cycle.
            SEQ_STATE CURVE lasts at most 4 cycles, and an accepted build is
@@ -584,8 +762,13 @@ handshake   abc pdr           Unbounded
 progress    abc pdr           Unbounded
 order       abc pdr           Unbounded
 commands    abc pdr           Unbounded
-cover       smtbmc, yices     Bounded, 48 steps (path), 72 steps (histograms), 40 steps (scheduler)
-                              and 24 steps (scheduler with registers)
+guard       abc pdr           Unbounded
+taps        smtbmc, yices     k-induction of length 4, unbounded
+clear_read  abc pdr           Unbounded, at 4-bit codes (6-bit codes were not decided within
+                              600 s)
+cover       smtbmc, yices     Bounded, 48 steps (path), 72 steps (histograms), 40 steps (scheduler),
+                              24 steps (scheduler with registers) and 80 steps (feed, at 4-bit
+                              codes, so that a clear takes 9 cycles)
 =========== ================= =====================================================================
 
 The lookup task assumes the spare properties, which the spare task proves on the same harness
@@ -595,16 +778,28 @@ the watched word once it has passed it, and every op on the watched word in h2, 
 stages holds the word as the ops before it left it (``ost_hist_pipe_formal``, bound to
 ``ost_hist_pipe``). The sum task carries the same helpers for every word
 (``ost_hist_pipe_image_formal``), and the select task relates the timeout count and the boundary
-memory of ost_ingress to the rule. The handshake task carries helper assertions that tie the scheduler's one timer
-to the reference: its count, its match flag and its sampled ``ACK_TIMEOUT`` against the cycles since
-s, since the rise of ``cal_req`` or since the last eligible word. The cover tasks show that the assumptions leave the interesting
-cases reachable: a marked word with a watched entry after a commit, a write into the retired table
-as the fence ends, a bin filled to saturation and then refusing a word, a window read of a counted
-bin, selections by the timeout and by a remembered pulse, and each wait at its bound. For the scheduler
-they reach an ACK_TIMEOUT in step 1 and one after an eligible word, a rise of ``cal_req`` with T above
-4, the fall of ``cal_req`` at a full record, an absolute calibration that is armed after its curve
-pass and ends with CAL_DONE, a clear after a wait for a curve pass, and command results from the
-registers, from the scheduler with OK, with BUSY outside the init sweep and for CURVE_CLEAR.
+memory of ost_ingress to the rule. The handshake task carries helper assertions that tie the
+scheduler's one timer to the reference: its count, its match flag and its sampled ``ACK_TIMEOUT``
+against the cycles since s, since the rise of ``cal_req`` or since the last eligible word. The
+progress task carries two on the clear spacing: the scheduler's count of quiet cycles is at most 4,
+and 0 once a clear has been busy for a cycle. Run alone, abc pdr took 496 s without them and 194 s
+with them. The guard task carries helper assertions that tie the stage-1, tap and guard delay line
+valid bits to the words taken at the port, the synchronizer and the scheduler's count of ack cycles
+to the port history of ``cal_ack``, and bound that count by 32. With them abc pdr decides in
+seconds, without them in about 90 s. The taps task follows one word, picked freely at the port,
+through stage 1, the taps, every stage of the guard delay line and h2 to h3, and relates the
+harness's own LFSR to that of ost_ingress once the record has begun. The cover tasks show that the
+assumptions leave the interesting cases reachable: a marked word with a watched entry after a
+commit, a write into the retired table as the fence ends, a bin filled to saturation and then
+refusing a word, a window read of a counted bin, selections by the timeout and by a remembered
+pulse, and each wait at its bound. For the scheduler they reach an ACK_TIMEOUT in step 1 and one
+after an eligible word, a rise of ``cal_req`` with T above 4, the fall of ``cal_req`` at a full
+record, an absolute calibration that is armed after its curve pass and ends with CAL_DONE, a clear
+after a wait for a curve pass, and command results from the registers, from the scheduler with OK,
+with BUSY outside the init sweep and for CURVE_CLEAR. For the feed they reach an eligible word in
+each mode, a word refused by the guard window in an open absolute record, an eligible word after ack
+dropped and returned within one record, an accepted overrange word of mode 1 whose reference sub-ADC
+is not the target, and a window read answered after waiting longer than a clear.
 
 Each proof was seen to fail on a fault planted in a copy of the RTL: the entry half taken from the
 wrong code bit, the table address taken from the wrong code bits, the marker taken from the
@@ -612,17 +807,33 @@ candidate instead of the selection, a remembered pulse ignored, a timeout one cy
 after a commit, the retired table left live, no write forwarding from the second write stage, no
 forwarding of the op ahead in h3, the saturation check on the wrong bin, an accept that ignores the
 reference histogram, a host read given the build's address or the build's table, a host read granted
-against a write, and host-copy writes that never yield to a waiting read. In the scheduler: no start pulse after an
-ACK_TIMEOUT in PREPARE (the fault found by the handshake task, which the progress task also shows as
-a calibration that never ends), a timer match one cycle early, ``cal_req`` raised without ack low,
-no timer restart at an eligible word, ``cal_req`` kept through a calibration reset, a start that
-skips the wait for a curve pass, the arming repeated in WAIT_COMMIT, a curve pass that is never
-seen to end, a statistics start that waits for a done in its own start cycle, a table command
-reported OK against a scheduler operation, and a result from the scheduler for ORDER_APPLY. The k-induction tasks
-report such a fault as undecided rather than with a trace, because their base case is shorter than
-reset and init sweep, and that fails the target too. A fence of one cycle instead of 4 still passes,
-because the last word that reads the retired table is issued in the selection cycle, so the fence of
-4 has 3 cycles of margin.
+against a write, and host-copy writes that never yield to a waiting read. In the scheduler: no start
+pulse after an ACK_TIMEOUT in PREPARE (the fault found by the handshake task, which the progress
+task also shows as a calibration that never ends), a timer match one cycle early, ``cal_req`` raised
+without ack low, no timer restart at an eligible word, ``cal_req`` kept through a calibration reset,
+a start that skips the wait for a curve pass, the arming repeated in WAIT_COMMIT, a curve pass that
+is never seen to end, a statistics start that waits for a done in its own start cycle, a table
+command reported OK against a scheduler operation, and a result from the scheduler for ORDER_APPLY.
+In the feed: a guard window of 31 cycles instead of 32, a guard delay line one stage short, a gate
+that takes ``CTRL.MODE`` as it stands instead of the calibration's mode, an ack count that is
+neither cleared by ack low nor by ``rst_n`` (each shown with a trace by the guard task), the LFSR's
+last tap on bit 11 instead of 10, the reference sub-ADC from LFSR bits 2:1, the seed ignored at the
+record's first word, overrange codes replaced by all ones whatever their top bit, and the target's
+overrange bit taken from the reference sub-ADC (each shown by the taps task as undecided, and the
+LFSR tap also with a trace by a 40-step bounded search). An LFSR that steps only while the record is
+open still passes, because only words of the record use it and the seed is loaded at the first. The
+k-induction tasks report such a fault as undecided rather than with a trace, because their base case
+is shorter than reset and init sweep, and that fails the target too. A fence of one cycle instead of
+4 still passes, because the last word that reads the retired table is issued in the selection cycle,
+so the fence of 4 has 3 cycles of margin.
+
+The clear_read task found a fault in the scheduler as it stood: an absolute calibration that ended
+with ACK_TIMEOUT inside its own clear left the next one waiting in PREPARE, which issued its clear
+pulse in the cycle after the clear ended and so cancelled a window read that had just taken its
+slot. With ``ACK_TIMEOUT`` below the clear length this repeats for every calibration of a round, and
+the read, with the APB port, waited without bound. The scheduler now keeps 4 quiet cycles between
+clears, and with a spacing of 1 in a copy a bounded search of the same property finds a 42-step
+trace again (a spacing of 2 is the least that holds to 48 steps).
 
 What the proofs leave out
 -------------------------
@@ -636,15 +847,20 @@ What the proofs leave out
   scheduler operations and window requests are free inputs, and the register stage around the
   window is added by hand above.
 * In the scheduler proofs, the units behind the scheduler are the models above. The spare's state
-  is free apart from ARMED, so the claim and the arming may be refused in any state. The guard
-  window and the gate are not proven here (the checker covers them in simulation), records are 1
+  is free apart from ARMED, so the claim and the arming may be refused in any state. Records are 1
   or 2 words long and ``ACK_TIMEOUT`` is at most 8, so the timer's count above 9 is not reached.
+  The guard window and the gate are proven in the feed harness, where the record and the timers
+  are the real ones.
 * The progress bounds hold for the assumed answer bounds only. With the production clear of 2,048
   cycles, records of 2^L words and a host that may hold the spare, a calibration can wait much
   longer or, in relative mode with the spare held, without end. Those bounds are not checked in
   simulation.
-* Overrange handling, slot order, the reference LFSR, the taps and the output overrange bits.
-* Solver reads of the histograms, and window reads that meet a clear (the 2,072-cycle bound).
+* Slot order, overrange handling on the output path and the output overrange bits. The feed
+  proofs cover overrange handling and the LFSR as far as the histograms see them, with the slot
+  order at reset.
+* Solver reads of the histograms.
+* The 2,072-cycle bound of a window read that meets a clear at 6-bit codes and above. It is
+  proven at 4-bit codes, where the clear is 8 words long.
 * Table window writes while the scheduler issues an operation in every cycle, which can hold them
   back without a bound.
 
@@ -688,6 +904,6 @@ figure.
 Outside the continuous-integration run
 ======================================
 
-The full-length acceptance runs (``make absolute-acceptance``, ``make spurs-acceptance`` and
-``make spurs-margin``) and the layout sign-off (``make pnr``) take from minutes to half an hour each
-and run outside the continuous-integration run.
+The full-length acceptance runs (``make absolute-acceptance``, ``make absolute-acceptance-gated``,
+``make spurs-acceptance`` and ``make spurs-margin``) and the layout sign-off (``make pnr``) take from
+minutes to an hour each and run outside the continuous-integration run.

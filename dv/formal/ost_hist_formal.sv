@@ -4,35 +4,7 @@ module ost_hist_formal #(
     // cycles from the first waiting cycle outside a clear to the answer
     parameter int unsigned HOST_READ_BOUND = 19
 ) (
-    input logic clk,
-    input logic rst_n,
-
-    // taps from ingress
-    input logic tap_valid,
-    input logic tap_in_record,
-    input logic [CODE_W-1:0] tap_target_code,
-    input logic tap_target_overrange,
-    input logic [CODE_W-1:0] tap_reference_code,
-
-    // scheduler
-    input logic clear,
-    input logic record_open,
-    input logic [ost_pkg::LOG2_W-1:0] record_log2,
-    input logic gate,
-    input logic accumulating,
-    input logic solving,
-    input logic cal_reset,
-
-    // solver reads
-    input logic target_valid,
-    input logic [CODE_W-2:0] target_addr,
-    input logic reference_valid,
-    input logic [CODE_W-2:0] reference_addr,
-
-    // histogram window
-    input logic host_request,
-    input logic host_select_reference,
-    input logic [CODE_W-1:0] host_bin
+`include "ost_hist_formal_ports.svh"
 );
 
   import ost_pkg::COUNT_W;
@@ -181,8 +153,12 @@ module ost_hist_formal #(
         assert ({u_hist.u_target.h3_addr, u_hist.u_target.h3_half} == taken_target[2]);
         assert ({u_hist.u_reference.h3_addr, u_hist.u_reference.h3_half} == taken_reference[2]);
       end
-      // a host read returns the bin with every increment accepted before its slot
-      if (hist_host.done && host_bin == watch_bin && !u_hist.clear_busy) begin
+      // a host read returns the bin with every increment accepted before its slot, and one that
+      // meets a clear is answered after it, or with its slot ahead of the clear
+      if (hist_host.done) begin
+        assert (!u_hist.clear_busy);
+      end
+      if (hist_host.done && host_bin == watch_bin) begin
         assert (hist_host.rdata == (host_select_reference ? reference_count[BIN_W-1:0] :
             target_count[BIN_W-1:0]));
       end
