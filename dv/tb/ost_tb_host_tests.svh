@@ -880,6 +880,28 @@ task automatic test_spare_access();
   for (int live = 0; live < LANES; live++) check_table(model_map(live), 32);
 endtask
 
+// end of the last clear that an ACK_TIMEOUT left running
+longint previous_clear_end;
+
+task automatic timeout_without_record(input string name, input logic [31:0] status,
+                                      input int timeout, output int result);
+  longint count;
+  result = int'(RESULT_ACK_TIMEOUT);
+  if (int'(status[11:8]) != result)
+    fail($sformatf("%s: RESULT %0d, expected ACK_TIMEOUT", name, status[11:8]));
+  if (u_responder.request_fall != u_responder.request_rise + longint'(timeout) + 1)
+    fail($sformatf(
+         "%s: cal_req from cycle %0d to %0d",
+         name,
+         u_responder.request_rise,
+         u_responder.request_fall
+         ));
+  read_wide(REG_ELIGIBLE_LO, count);
+  if (count != 0) fail($sformatf("%s: ELIGIBLE %0d with no record", name, count));
+  check_map();
+  event_counts[EVENT_ACK_TIMEOUT]++;
+endtask
+
 // An absolute calibration of one random sub-ADC at a random commit mode. The front end's delay
 // from cal_req to the sine, its ack lead and release delay are drawn at random, and one calibration
 // in three has a pause in cal_ack. One in three runs with a short ACK_TIMEOUT: below the clear, so
@@ -896,9 +918,10 @@ task automatic op_absolute_calibration();
   int interrupt;
   bit pulses;
   longint failure;
-  longint count;
   longint reset_cycle;
   longint start_words;
+  longint clear_start;
+  bit no_record;
   logic [31:0] status;
   string name;
   mode = setup_draw(MODES);
@@ -946,6 +969,8 @@ task automatic op_absolute_calibration();
   event_counts[EVENT_ABSOLUTE]++;
   start_absolute(16'(1 << lane), record_log2, lfsr_seed, commit_policy, timeout);
   start_words = model_word_count();
+  clear_start = start_cycle > previous_clear_end ? start_cycle : previous_clear_end;
+  previous_clear_end = 0;
   if (mode == MODE_TIMEOUT) commit_policy = 0;
 
   // the calibration reset or rst_n in the accumulation
@@ -989,49 +1014,49 @@ task automatic op_absolute_calibration();
     return;
   end
 
+  no_record = 1'b0;
   if (timeout < int'(CLEAR_CYCLES)) begin
     // the timer runs out in the clear
     wait_idle(status);
-    result = int'(RESULT_ACK_TIMEOUT);
-    if (int'(status[11:8]) != result)
-      fail($sformatf("%s: RESULT %0d, expected ACK_TIMEOUT", name, status[11:8]));
-    if (u_responder.request_fall != u_responder.request_rise + longint'(timeout) + 1)
-      fail($sformatf(
-           "%s: cal_req from cycle %0d to %0d",
-           name,
-           u_responder.request_rise,
-           u_responder.request_fall
-           ));
-    read_wide(REG_ELIGIBLE_LO, count);
-    if (count != 0) fail($sformatf("%s: ELIGIBLE %0d with no record", name, count));
-    check_map();
-    event_counts[EVENT_ACK_TIMEOUT]++;
+    timeout_without_record(name, status, timeout, result);
+    no_record = 1'b1;
   end else begin
     wait_record_closed(status);
     read_wide(REG_RECORD_INDEX_LO, abs_record_index);
-
-    // The test ends here, because the model cannot follow a calibration whose record never
-    // opened, and every later check would only fail in its wake.
     if (abs_record_index < start_words) begin
-      fail($sformatf("%s: STATUS %h, no record opened since the start in cycle %0d (RECORD_INDEX %0d)",
-                     name, status, start_cycle, abs_record_index));
-      finish_test();
-    end
-    failure =
-        model_progress_failure(u_responder.request_rise, timeout, abs_record_index, record_log2);
-    if (failure >= 0) begin
-      expect_ack_timeout(lane, record_log2, lfsr_seed, 1'b0, name);
-      result = int'(RESULT_ACK_TIMEOUT);
-      event_counts[EVENT_ACK_TIMEOUT]++;
+      no_record = 1'b1;
+
+      // A clear left running by an earlier ACK_TIMEOUT holds this calibration's clear back, and
+      // the timer can run out before the record opens. Otherwise the test ends here, because the
+      // model cannot follow a calibration whose record never opened.
+      if (u_responder.request_rise + longint'(timeout) < clear_start + CLEAR_CYCLES + 16) begin
+        timeout_without_record(name, status, timeout, result);
+      end else begin
+        fail($sformatf("%s: STATUS %h, no record opened since the start in cycle %0d (RECORD_INDEX %0d)",
+                       name, status, start_cycle, abs_record_index));
+        finish_test();
+      end
     end else begin
-      predict_absolute(lane, record_log2, lfsr_seed, 1'b1, result);
-      check_calibration(lane, result, commits);
-      check_curve_valid(name);
-      hist_known  = 1'b1;
-      record_low  = 4;
-      record_high = 4091;
+      failure =
+          model_progress_failure(u_responder.request_rise, timeout, abs_record_index, record_log2);
+      if (failure >= 0) begin
+        expect_ack_timeout(lane, record_log2, lfsr_seed, 1'b0, name);
+        result = int'(RESULT_ACK_TIMEOUT);
+        event_counts[EVENT_ACK_TIMEOUT]++;
+      end else begin
+        predict_absolute(lane, record_log2, lfsr_seed, 1'b1, result);
+        check_calibration(lane, result, commits);
+        check_curve_valid(name);
+        hist_known  = 1'b1;
+        record_low  = 4;
+        record_high = 4091;
+      end
     end
   end
+
+  // a clear cut short by ACK_TIMEOUT runs on to its end
+  if (no_record)
+    previous_clear_end = clear_start <= u_responder.request_fall ? clear_start + CLEAR_CYCLES : clear_start;
   note($sformatf("%s: result %0d", name, result));
   check_calibration_events(result, mode, pulses);
   if (result == int'(RESULT_OK) && model_commits() == commits + 1)
