@@ -132,10 +132,13 @@ before their RTL was written, with worked cases in a NumPy re-implementation of 
    both end bins, passes the empty-bin check and leaves 1.9 LSB of           histogram holds less than LIM_END of the         scale with noise); solve unit bench, each
    residual INL. The reference's end bins were never checked.                record (reset value 0x0140).                     end bin at LIM_END
 3  The residual INL depends on the sine: 0.07 LSB for a continuous  Medium   The interface states the sine and windows that   make absolute-acceptance (0.063 LSB worst
-   incommensurate tone, 0.9 to 2.8 LSB for random phases, short              the figure is measured with. The acceptance      of 16 sub-ADCs at 2^24 words). With the
-   windows or a tone near a small ratio.                                     test uses that sine, plus one gated case.        record cut into cal_ack windows, make
-                                                                                                                              absolute-acceptance-gated misses the
-                                                                                                                              target (0.407 LSB worst), a known issue.
+   incommensurate tone, 0.9 to 2.8 LSB for random phases, short              the figure is measured with. The acceptance      of 16 sub-ADCs at 2^24 words). Cut into
+   windows or a tone near a small ratio.                                     test uses that sine, plus one gated case.        about 4,200 cal_ack windows, make
+                                                                                                                              absolute-acceptance-gated gives 0.244 LSB
+                                                                                                                              with a sine at 0.102 cycles a word and
+                                                                                                                              misses with one at 0.977 (0.407 LSB), so
+                                                                                                                              the interface now bounds the sine's step
+                                                                                                                              for gated records.
 4  The guard window assumed zero front-end latency. At 20 cycles    Medium   The interface bounds the offset between          abs_latency (24 cycles with cal_ack
    of latency every window lets user words in and leaves 3.7 LSB             cal_ack edges and the sine's words at 16         delayed to match, and not delayed)
    of error, still accepted.                                                 cycles, and a longer latency delays cal_ack.

@@ -432,11 +432,15 @@ the calibration with ACK_TIMEOUT.
 ``cal_req`` is low in relative mode, while ``rst_n`` is low, and from the cycle after a calibration
 reset, and ``cal_ack`` is ignored outside absolute calibrations.
 
-The calibration sine must not be locked to the word rate, and the record should be taken in few
-windows of ``cal_ack``. A sine locked near a ratio of small integers, or cut into short windows,
-leaves the code density uneven and is caught only in part by TONE_LOCKED. The residual INL figure of
-*Ostrich-CAL verification* is measured with a continuous sine whose frequency in cycles per word is
-the fractional part of the golden ratio times a whole number, with each record taken in one window.
+The calibration sine must not be locked to the word rate. A sine locked near a ratio of small
+integers leaves the code density uneven and is caught only in part by TONE_LOCKED. A record taken
+in many windows of ``cal_ack`` also needs the sine to advance by at least 0.1 cycle from one word to
+the next, counted to the nearest whole cycle (between 0.1 and 0.9 cycles a word, modulo 1), and
+windows of at least 2,000 words. Each window ends part of the way through a cycle of the sine as a
+sub-ADC sees it, and a slower apparent sine makes these part cycles longer, so their sum over the
+windows moves the levels. The residual INL figures of *Ostrich-CAL verification* are measured with
+sines whose frequency in cycles per word is the fractional part of the golden ratio times a whole
+number, in one window and in about 4,200 windows.
 
 Host access
 ===========

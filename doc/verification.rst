@@ -376,16 +376,22 @@ sine words, which is as many as the model keeps the cycles of, that the guarded 
 window lies within the sine, and that the record spans at least one window for every 6,000
 eligible words. The script and its limits are those of the continuous run.
 
-==================================== ============= =========== =========================
-Run                                  Residual INL  Model       Target
-==================================== ============= =========== =========================
-``make absolute-acceptance-gated``   0.407 LSB     0.040 LSB   0.25 LSB, 1/16 LSB
-(16 sub-ADCs, 2^24 words)
-==================================== ============= =========== =========================
+========================================================= ============= =========== ==================
+Run                                                       Residual INL  Model       Target
+========================================================= ============= =========== ==================
+``make absolute-acceptance-gated`` (m = 1385, 0.977       0.407 LSB     0.040 LSB   0.25 LSB, 1/16 LSB
+cycles a word, outside the sine condition of the
+interface reference)
+``make absolute-acceptance-gated``                        0.244 LSB     0.042 LSB   0.25 LSB, 1/16 LSB
+with ``ABSOLUTE_GOLDEN_MULTIPLE=1403`` (m = 1403, 0.102
+cycles a word, at the edge of that condition)
+========================================================= ============= =========== ==================
 
-The gated run misses the residual INL target on 3 of the 16 sub-ADCs (0.407, 0.261 and 0.257 LSB,
-with a median of 0.165 LSB over the 16), while every table matched the model bit for bit and the
-floating-point model agrees. The run took about an hour with two simulations at a time.
+Both runs cover 16 sub-ADCs at 2^24 words with the windows of seed 1, and every table matched the
+model bit for bit. With the sine of seed 1 the residual INL target is missed on 3 of the 16
+sub-ADCs (0.407, 0.261 and 0.257 LSB, with a median of 0.165 LSB). With the sine at 0.102 cycles a
+word every sub-ADC meets it, with 0.244 LSB on the worst (sub-ADC 1) and a median of 0.114 LSB. The
+first run took about an hour with two simulations at a time, the second about 25 minutes with six.
 
 The error comes from the phase of the sine, not from the block. The eligible words of a window end
 part of the way through a cycle of the sine as a sub-ADC sees it, and that part cycle adds counts

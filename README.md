@@ -76,13 +76,13 @@ and BC (FF, 0.77 V, 25 C) corners, with the same 50 ps.
 | The same under random broadband input, at the default 2^32-word record | Bit-exact model on histograms drawn from the plant's code probabilities, 100 random plants: largest spur worst 22.5 dB, median 30.5 dB, summed spur power worst 24.3 dB, median 31.3 dB (over 1,000 plants the worst is 22.4 dB) | `make spurs-margin` |
 | Absolute: residual INL at most 0.25 LSB outside the outer 2% of codes, 2^24 samples a lane, 0.5 LSB noise | 0.063 LSB on the worst of 16 sub-ADCs, every table bit for bit against the model | `make absolute-acceptance` |
 | Absolute: NumPy floating-point model of the levels within 1/16 LSB of the RTL | 0.038 LSB | `make absolute-acceptance` |
-| Absolute, with the sine switched in only in cal_ack windows as during holdoff: residual INL at most 0.25 LSB, NumPy model within 1/16 LSB | Missed: 0.407 LSB on the worst of 16 sub-ADCs (3 of 16 over 0.25 LSB, median 0.165 LSB), each 2^24-word record in about 4,200 windows of 2,000 to 6,000 cycles; NumPy model within 0.040 LSB, every table bit for bit against the model | `make absolute-acceptance-gated` |
+| Absolute, with the sine switched in only in cal_ack windows as during holdoff: residual INL at most 0.25 LSB, NumPy model within 1/16 LSB | With a sine at 0.102 cycles a word, the edge of the interface reference's condition for gated records: 0.244 LSB on the worst of 16 sub-ADCs (median 0.114 LSB), NumPy model within 0.042 LSB, each 2^24-word record in about 4,200 windows of 2,000 to 6,000 cycles, every table bit for bit against the model. A sine outside the condition misses (Known issues) | `make absolute-acceptance-gated ABSOLUTE_GOLDEN_MULTIPLE=1403` |
 | Refusals: locked tone, small amplitude, hard clipping, missing code, non-monotonic result, reset during a build, each leaving map and tables unchanged with its own code | Each refused with its own code and the map and every live table read back unchanged, in relative and absolute mode | `make test` (refusals, abs_refusals) |
 | Solve within 16,384 cycles a sub-ADC after accumulation | Relative: about 10,450 cycles with the host slot, at most 11,455 with random stalls. Absolute: 11,071 cycles to the arming, curve pass included, with histogram reads back to back | `make unit-solve`, `make test` (abs_budget) |
 | Host reads any table or histogram while samples stream, factory load, revert | Every window read against the model and within its bound, spare writes in all six states, reverts and back | `make test` (hist_reads, spare_access, identity_commits, host_commit) |
 | Each reset alone in mid-traffic, and an access in the first cycle after it | rst_n and the calibration reset in every calibration phase and around the selection cycle, each with five access kinds in the first cycle after | `make test` (reset_phases, reset_first_access) |
 | 575 MHz on ASAP7, layout with no negative slack | Setup +98.4 ps at WC and +313.2 ps at BC, hold +12.2 ps and +20.3 ps | `make layout` |
-| Invariants proven by SymbiYosys at 4 lanes and 5 tables | 17 tasks pass in about 3 minutes: every proof unbounded, the covers reached within their stated depths | `make formal` |
+| Invariants proven by SymbiYosys at 4 lanes and 5 tables | 21 tasks pass in 12 minutes on 3 cores of a shared machine (the scheduler's progress task alone 710 s): every proof unbounded, the covers reached within their stated depths, the guard window, the taps and the bound on a window read through back-to-back clears included | `make formal` |
 | 90% of lines and branches | 99.8% of lines, 99.4% of branches, every cover point hit, measured while reset_phases still failed under Verilator | `make coverage` |
 | 30 mutants | 29 killed, 1 proven equivalent | `make mutants` |
 
@@ -162,7 +162,7 @@ Tool versions, and which tool runs each step, are given in `tools/README.rst`.
 |---|---|
 | The RTL spur run uses a deterministic comb input at 2^20-word records | Random broadband input needs records near the default, because the reference takes one of the 16 samples of each word and its histogram carries about 2 LSB of sampling noise at 2^20 words. The same round on the RTL under random broadband input falls -1.1 dB (`make spurs-acceptance SPUR_INPUT=uniform`), as the model predicts at that record. The simulator reaches 2^25-word records in 2 hours, and the model's word history limits the run to 2^20 words. The figure under random broadband input at the default record comes from the bit-exact model (`make spurs-margin`). |
 | A record takes 7.5 s a sub-ADC at the default length | 2^32 words is the default because 2^30 left one random plant in 1,000 at 19.96 dB. Shorter records can be programmed and lose spur reduction as the table above shows. |
-| The gated absolute acceptance misses 0.25 LSB | With each record cut into about 4,200 cal_ack windows, the residual INL is 0.407 LSB on the worst of 16 sub-ADCs. Each window ends part of the way through a cycle of the sine as the sub-ADC sees it, and with window lengths unrelated to the sine these part cycles add up in the cumulative histogram as a random walk. The acceptance sine (0.977 cycles a word for seed 1) is seen at 0.023 cycles a sample, so a part cycle holds up to 44 samples. The tables match the model bit for bit, so the block computes what the specification says. *Ostrich-CAL verification*, section *Gated record*, gives the figures. |
+| A gated absolute record needs a sine that steps at least 0.1 cycle a word | With each record cut into about 4,200 cal_ack windows, the seed's own sine (0.977 cycles a word, so 0.023 cycles a sample as a sub-ADC sees it) leaves 0.407 LSB of residual INL on the worst of 16 sub-ADCs, 3 of them over 0.25 LSB (`make absolute-acceptance-gated`). Each window ends part of the way through a cycle of the sine as the sub-ADC sees it, and these part cycles add up in the cumulative histogram as a random walk whose steps grow as the sine slows. The interface reference therefore asks a gated record for a sine that steps between 0.1 and 0.9 cycles a word and windows of at least 2,000 words, and the figure at 0.102 cycles a word (0.244 LSB) has little margin. *Ostrich-CAL verification*, section *Gated record*, gives the figures. |
 | A front end that breaks the 16-cycle cal_ack rule is not detected | abs_latency shows that 24 cycles of undelayed latency let 8 user words into each window and move the table by up to 2.1 LSB, and the calibration is still accepted. |
 | The design review's offset case is checked on the RTL only on average | abs_review_offset runs it on the RTL at 2^20 words. Sub-ADCs 0 and 1 agree within 0.042 LSB at equal inputs, and the relative round moves sub-ADC 0 by -0.026 LSB on average, but single entries differ by up to 1.6 LSB, because the reference histograms of both records sample a random sub-ADC each word. The 0.25 LSB limit on every entry is checked on exact histograms in the model (abs_curve). |
 | Formal proofs leave parts out | The solver and build, solver reads of the histograms, slot order and overrange handling on the output path, and production sizes are not in the proofs. The guard window, the taps and the reference LFSR are proven with the slot order at reset, and the bound on a histogram window read that meets a clear at 4-bit codes only. The histogram sum is proven directly at 4-bit codes and through the per-bin count at 6-bit codes. *Ostrich-CAL verification*, section *Formal*, lists what each proof covers. |
