@@ -430,8 +430,10 @@ Coverage
 testbench, with the C++ plant and model, and every unit bench with coverage, runs the first seed of
 every top-level test and every unit bench once, and merges the results. The top-level runs start from
 a random state, and the unit benches from zeros, because the solve bench checks its divider before
-reset. ``commits_200``, ``abs_acceptance`` and the NumPy tests are left out, the first two because
-they take five and ten minutes a seed under coverage. The target fails unless every run passes, at least 90% of the RTL's lines and
+reset. ``commits_200``, ``abs_acceptance``, ``abs_review_offset`` and the NumPy tests are left
+out, the first three because they take five to fifteen minutes a seed under coverage, and so is
+``saturation``, because its line sets 12-bit bins and coverage builds the production size only. The
+target fails unless every run passes, at least 90% of the RTL's lines and
 90% of its branches are covered, every exclusion matches exactly one line and every cover point below
 is hit.
 

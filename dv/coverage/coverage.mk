@@ -6,10 +6,11 @@ COV_BUILD := $(BUILD)/coverage
 COV_KNOWN_FAILURES := dv/coverage/known_failures.txt
 # The first seed of every top-level test, without the scripts, commits_200 and abs_acceptance, which
 # take five and ten minutes a seed under coverage, and abs_review_offset, which simulates 3.2 million
-# cycles against the 2.3 million of abs_acceptance.
+# cycles against the 2.3 million of abs_acceptance. Lines that set parameters (saturation at 12-bit
+# bins) are left out too, because coverage builds the production size only.
 COV_SKIP := commits_200 abs_acceptance abs_review_offset $(DV_SCRIPT_RUNS)
 COV_RUNS := $(filter-out $(addsuffix .%,$(COV_SKIP)),\
-  $(shell sed -e 's/\#.*//' $(TEST_LIST) | awk 'NF && $$1 !~ /\./ {print $$1 "." $$2}'))
+  $(shell sed -e 's/\#.*//' $(TEST_LIST) | awk 'NF == 2 && $$1 !~ /\./ {print $$1 "." $$2}'))
 COV_UNITS := $(UNIT_BENCHES)
 COV_COVERS := $(wildcard dv/tb/cover/ost_*_cover.sv)
 
