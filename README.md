@@ -62,9 +62,9 @@ arithmetic in *Ostrich-CAL numerics* and the structure in *Ostrich-CAL architect
 
 ## Measured results
 
-Every feature of the requirements is in. Each figure names the make target that measured
-it. The requirements' figures come
-first. Synthesis figures are for the ASAP7 slow corner (RVT SS libraries) at 575 MHz, by the
+This is release 1.0. Every feature of the requirements is in, every acceptance figure is measured,
+and no data corruption or hang is known. The limits that remain are under Known issues. Each figure
+names the make target that measured it. The requirements' figures come first. Synthesis figures are for the ASAP7 slow corner (RVT SS libraries) at 575 MHz, by the
 estimate of layout that synthesis makes, with 50 ps of setup uncertainty held back for the layout.
 Layout figures are for the whole block after routing and extraction, at the WC (SS, 0.63 V, 100 C)
 and BC (FF, 0.77 V, 25 C) corners, with the same 50 ps.
