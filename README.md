@@ -72,7 +72,8 @@ and BC (FF, 0.77 V, 25 C) corners, with the same 50 ps.
 | Requirement | Measured | Target |
 |---|---|---|
 | 200 random commits under full traffic, with APB writes, cal_ack delays and resets: every sample equals the model's lookup, latency at most 8 cycles and the same for every lane | Every output word equal to the model's lookup in the table of record, latency 6 on every slot before and after each commit, 200 commits on each of seeds 1, 2 and 3 with absolute calibrations, cal_ack delays and pauses, rst_n and calibration resets | `make test` (commits_200) |
-| Relative: spurs at k fs/16 +/- fin fall by at least 20 dB after one round | On the RTL, 16 sub-ADCs with bows and steps up to 3 LSB and 0.5 LSB noise, 2^20-word records of a deterministic comb input, coherent 65,536-sample captures: largest spur 32.6 dB, summed spur power 35.5 dB (seed 1), worst of seeds 1 to 5 30.3 and 31.7 dB | `make spurs-acceptance` |
+| Relative: spurs at k fs/16 +/- fin fall by at least 20 dB after one round | On the RTL, 16 sub-ADCs with bows and steps up to 3 LSB and 0.5 LSB noise, 2^20-word records of a deterministic comb input, coherent 65,536-sample captures: largest spur 32.6 dB, summed spur power 35.5 dB (seed 1), worst of seeds 1 to 5 30.3 and 31.7 dB | `make absolute-acceptance-gated` | The same with each record cut into cal_ack windows of 2,000 to 6,000 cycles and user signal between them; `ABSOLUTE_GOLDEN_MULTIPLE` picks the calibration sine (about 25 minutes with six simulations at a time) |
+| `make spurs-acceptance` |
 | The same under random broadband input, at the default 2^32-word record | Bit-exact model on histograms drawn from the plant's code probabilities, 100 random plants: largest spur worst 22.5 dB, median 30.5 dB, summed spur power worst 24.3 dB, median 31.3 dB (over 1,000 plants the worst is 22.4 dB) | `make spurs-margin` |
 | Absolute: residual INL at most 0.25 LSB outside the outer 2% of codes, 2^24 samples a lane, 0.5 LSB noise | 0.063 LSB on the worst of 16 sub-ADCs, every table bit for bit against the model | `make absolute-acceptance` |
 | Absolute: NumPy floating-point model of the levels within 1/16 LSB of the RTL | 0.038 LSB | `make absolute-acceptance` |
@@ -144,7 +145,7 @@ and 102 minutes of CPU time, so about an hour is expected on two cores.
 | `make model-selftest` | The model's hand-computed cases |
 | `make synth` | Full-size synthesis for ASAP7 at the slow corner and 575 MHz; reports in `build/synth/` |
 | `make reset-check` | After `make synth`: netlist register bits still unknown after four clocks of reset, then the control outputs (`m_axis_tvalid`, `pready`, `pslverr`, `cal_req`, `irq`) in a simulation of the netlist from unknown values |
-| `make pnr` | Release sign-off, outside the CI run: `synth`, `layout`, `signoff`, `eqcheck`, `gate-sim` and `reset-check` in turn, each run even if an earlier one fails; fails if any fails (about 7 minutes) |
+| `make pnr` | Release sign-off, outside the CI run: `synth`, `layout`, `signoff`, `eqcheck`, `gate-sim` and `reset-check` in turn, each run even if an earlier one fails; fails if any fails (10 to 15 minutes) |
 | `make layout` | Place and route of the synthesized netlist under OpenROAD-flow-scripts, to GDS; results and reports in `build/pnr/` |
 | `make signoff` | After `make layout`: fails unless every net is routed, the router reports no violation, and setup and hold slack are not negative at WC and BC |
 | `make eqcheck` | After `make layout`: proves the synthesized and the routed netlist equal to the RTL |
