@@ -500,26 +500,26 @@ Unit               Excluded, and why
 Results
 -------
 
-``make coverage`` gives these figures, every cover point hit. ``dv/coverage/known_failures.txt`` lists
-the runs that fail under Verilator alone, with their reasons. They are reported and still count
-towards the figures, but do not fail the target. The list is empty. The figures below were measured
-before the driver workaround above, while reset_phases still failed under Verilator.
+``make coverage`` gives these figures, every cover point hit, in the final run of ``.ci/run``.
+``dv/coverage/known_failures.txt`` lists the runs that fail under Verilator alone, with their
+reasons. They are reported and still count towards the figures, but do not fail the target. The list
+is empty, and every run passed.
 
 =========== ================== ==================
 Unit        Lines              Branches
 =========== ================== ==================
-build       371 of 373 (99.5%) 108 of 108 (100%)
+build       363 of 365 (99.5%) 104 of 104 (100%)
 correct     69 of 69 (100%)    22 of 22 (100%)
 cosine      2 of 2 (100%)      none
 hist        187 of 187 (100%)  48 of 48 (100%)
 ingress     89 of 90 (98.9%)   31 of 32 (96.9%)
 ram         14 of 14 (100%)    10 of 10 (100%)
 regs        326 of 326 (100%)  54 of 54 (100%)
-seq         279 of 281 (99.3%) 108 of 110 (98.2%)
-solve       640 of 640 (100%)  225 of 226 (99.6%)
+seq         284 of 286 (99.3%) 108 of 110 (98.2%)
+solve       557 of 557 (100%)  209 of 210 (99.5%)
 sync        5 of 5 (100%)      2 of 2 (100%)
 tables      179 of 179 (100%)  46 of 46 (100%)
-Total       2161 of 2166       654 of 658
+Total       2075 of 2080       634 of 638
             (99.8%)            (99.4%)
 =========== ================== ==================
 

@@ -84,7 +84,7 @@ and BC (FF, 0.77 V, 25 C) corners, with the same 50 ps.
 | Each reset alone in mid-traffic, and an access in the first cycle after it | rst_n and the calibration reset in every calibration phase and around the selection cycle, each with five access kinds in the first cycle after | `make test` (reset_phases, reset_first_access) |
 | 575 MHz on ASAP7, layout with no negative slack | Setup +98.4 ps at WC and +313.2 ps at BC, hold +12.2 ps and +20.3 ps | `make layout` |
 | Invariants proven by SymbiYosys at 4 lanes and 5 tables | 21 tasks pass in 12 minutes on 3 cores of a shared machine (the scheduler's progress task alone 710 s): every proof unbounded, the covers reached within their stated depths, the guard window, the taps and the bound on a window read through back-to-back clears included | `make formal` |
-| 90% of lines and branches | 99.8% of lines, 99.4% of branches, every cover point hit, measured while reset_phases still failed under Verilator | `make coverage` |
+| 90% of lines and branches | 99.8% of lines (2,075 of 2,080), 99.4% of branches (634 of 638), every cover point hit, every run passing | `make coverage` |
 | 30 mutants | 29 killed, 1 proven equivalent | `make mutants` |
 
 | Further figure | Value | Target |
@@ -130,8 +130,8 @@ The continuous-integration run is `.ci/run`, which installs what it needs and ca
 make lint elab test coverage formal mutants
 ```
 
-each run even when an earlier one fails. One run took 30 minutes of wall clock on eight shared cores
-and 102 minutes of CPU time, so about an hour is expected on two cores.
+each run even when an earlier one fails. The run on this release took 43 minutes of wall clock on
+eight shared cores and 141 minutes of CPU time, so about 75 minutes are expected on two cores.
 
 | Target | What it does |
 |---|---|
