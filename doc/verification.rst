@@ -620,7 +620,8 @@ include glitches, drops and returns, and so are ``rst_n`` after the first cycle,
 (calibration reset among them), the settings, ADC words, solver reads and histogram window reads.
 No commit is armed and the slot order stays at reset, which the histograms do not see. The tables,
 solver and build are free within the handshakes listed above for the scheduler proofs, without the
-answer bounds. Further assumptions:
+answer bounds, and both harnesses take these stand-ins from one file
+(``dv/formal/ost_seq_units_env.svh``). Further assumptions:
 
 * A histogram window request is held, with its bin, until done and dropped in the cycle after.
 * While a window request is up, no command arrives and no setting changes, because APB carries one

@@ -44,4 +44,6 @@ rtl/ost_ingress.sv ../../rtl/ost_ingress.sv
 rtl/ost_hist_pipe.sv ../../rtl/ost_hist_pipe.sv
 rtl/ost_hist.sv ../../rtl/ost_hist.sv
 rtl/ost_seq.sv ../../rtl/ost_seq.sv
+dv/formal/ost_seq_units_ports.svh ost_seq_units_ports.svh
+dv/formal/ost_seq_units_env.svh ost_seq_units_env.svh
 dv/formal/ost_feed_formal.sv ost_feed_formal.sv

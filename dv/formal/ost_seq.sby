@@ -43,4 +43,6 @@ rtl/ost_table_host_if.sv ../../rtl/ost_table_host_if.sv
 rtl/ost_hist_host_if.sv ../../rtl/ost_hist_host_if.sv
 rtl/ost_seq.sv ../../rtl/ost_seq.sv
 rtl/ost_regs.sv ../../rtl/ost_regs.sv
+dv/formal/ost_seq_units_ports.svh ost_seq_units_ports.svh
+dv/formal/ost_seq_units_env.svh ost_seq_units_env.svh
 dv/formal/ost_seq_formal.sv ost_seq_formal.sv

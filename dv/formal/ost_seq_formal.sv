@@ -36,6 +36,8 @@ module ost_seq_formal #(
     input logic clk,
     input logic rst_n,
 
+`include "ost_seq_units_ports.svh"
+
     // register window
     input logic [15:0] paddr,
     input logic psel,
@@ -59,33 +61,10 @@ module ost_seq_formal #(
 
     input logic cal_ack_sync,
 
-    // tables
-    input logic op_accept,
-    input logic [2:0] spare_state,
-    input logic [1:0] spare_source,
-    input logic [$clog2(LANES)-1:0] spare_lane,
-    input logic table_init_end,
-    input logic commit_done,
-    input logic [$clog2(LANES)-1:0] commit_lane,
-    input logic commit_timeout,
-    input logic host_write,
-    input logic [LANES-1:0][$clog2(LANES+1)-1:0] table_of_lane,
-
     // histograms
     input logic clear_end,
     input logic eligible_word,
-    input logic last_word,
-
-    // solver and build
-    input logic stats_done,
-    input logic [3:0] stats_result,
-    input logic [CODE_W-1:0] span_low,
-    input logic [CODE_W-1:0] span_high,
-    input logic solve_curve_done,
-    input logic build_done,
-    input logic [3:0] build_result,
-    input logic build_curve_done,
-    input logic curve_valid
+    input logic last_word
 );
 
   import ost_pkg::*;
@@ -248,55 +227,24 @@ module ost_seq_formal #(
   assign ingress_ctrl.record_index = '0;
   assign ingress_ctrl.record_started = 1'b0;
 
-  // map, only the target's table is read
-  assign map.table_of_lane = table_of_lane;
-  assign map.lane_of_table = '0;
-  assign map.table_live = '0;
-  assign map.spare_table = '0;
-  assign map.generation = '0;
-  assign map.lane_generation = '0;
+  `include "ost_seq_units_env.svh"
 
-  // tables: one commit armed at a time, disarmed by its commit, a cancel or a calibration reset
-  logic table_init_q;
-  logic armed_q;
-  logic arm_accept;
+  // ages of the stand-ins, for the progress bounds
   logic [AGE_W-1:0] table_init_age_q;
   logic [AGE_W-1:0] armed_age_q;
-
-  assign arm_accept = op_accept && (table_ctrl.op == TABLE_OP_ARM_BUILD ||
-      table_ctrl.op == TABLE_OP_HOST_COMMIT || table_ctrl.op == TABLE_OP_REVERT);
+  logic [AGE_W-1:0] stats_age_q;
+  logic [AGE_W-1:0] build_age_q;
+  logic [AGE_W-1:0] solve_curve_age_q;
+  logic [AGE_W-1:0] build_curve_age_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      table_init_q <= 1'b1;
-      armed_q <= 1'b0;
-    end else begin
-      if (table_init_end) begin
-        table_init_q <= 1'b0;
-      end
-      if (commit_done || table_ctrl.cal_reset ||
-          (table_ctrl.op == TABLE_OP_CANCEL && op_accept)) begin
-        armed_q <= 1'b0;
-      end else if (arm_accept) begin
-        armed_q <= 1'b1;
-      end
-    end
     table_init_age_q <= !rst_n || !table_init_q ? '0 : age_step(table_init_age_q);
     armed_age_q <= !rst_n || !armed_q ? '0 : age_step(armed_age_q);
+    stats_age_q <= !rst_n || !stats_pending_q ? '0 : age_step(stats_age_q);
+    build_age_q <= !rst_n || !build_pending_q ? '0 : age_step(build_age_q);
+    solve_curve_age_q <= !rst_n || !solve_curve_pending_q ? '0 : age_step(solve_curve_age_q);
+    build_curve_age_q <= !rst_n || !build_curve_pending_q ? '0 : age_step(build_curve_age_q);
   end
-
-  assign table_ctrl.op_accept = op_accept;
-  assign table_ctrl.op_refuse = table_ctrl.op != TABLE_OP_NONE && !op_accept;
-  assign table_ctrl.spare_state = spare_state_e'(spare_state);
-  assign table_ctrl.spare_source = spare_source_e'(spare_source);
-  assign table_ctrl.spare_lane = spare_lane;
-  assign table_ctrl.armed = armed_q;
-  assign table_ctrl.init_busy = table_init_q;
-  assign table_ctrl.commit_done = commit_done;
-  assign table_ctrl.commit_lane = commit_lane;
-  assign table_ctrl.commit_timeout = commit_timeout;
-  assign table_ctrl.host_write = host_write;
-  assign table_ctrl.commit_index = '0;
 
   // Histograms. The record counts eligible words up to a last one chosen freely. An eligible
   // word does not need the gate here, which only widens the words the scheduler can meet.
@@ -347,64 +295,6 @@ module ost_seq_formal #(
   assign hist_ctrl.accepted = '0;
   assign hist_ctrl.overrange = '0;
 
-  // solver and build: a pass answers only after its start, and a calibration reset ends all
-  // but the curve passes
-  logic stats_pending_q;
-  logic build_pending_q;
-  logic solve_curve_pending_q;
-  logic build_curve_pending_q;
-  logic [AGE_W-1:0] stats_age_q;
-  logic [AGE_W-1:0] build_age_q;
-  logic [AGE_W-1:0] solve_curve_age_q;
-  logic [AGE_W-1:0] build_curve_age_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stats_pending_q <= 1'b0;
-      build_pending_q <= 1'b0;
-      solve_curve_pending_q <= 1'b0;
-      build_curve_pending_q <= 1'b0;
-    end else begin
-      if (solve_ctrl.cal_reset || stats_done) begin
-        stats_pending_q <= 1'b0;
-      end else if (solve_ctrl.stats_start) begin
-        stats_pending_q <= 1'b1;
-      end
-      if (build_ctrl.cal_reset || build_done) begin
-        build_pending_q <= 1'b0;
-      end else if (build_ctrl.start) begin
-        build_pending_q <= 1'b1;
-      end
-      if (solve_ctrl.curve_start) begin
-        solve_curve_pending_q <= 1'b1;
-      end else if (solve_curve_done) begin
-        solve_curve_pending_q <= 1'b0;
-      end
-      if (build_ctrl.curve_start) begin
-        build_curve_pending_q <= 1'b1;
-      end else if (build_curve_done) begin
-        build_curve_pending_q <= 1'b0;
-      end
-    end
-    stats_age_q <= !rst_n || !stats_pending_q ? '0 : age_step(stats_age_q);
-    build_age_q <= !rst_n || !build_pending_q ? '0 : age_step(build_age_q);
-    solve_curve_age_q <= !rst_n || !solve_curve_pending_q ? '0 : age_step(solve_curve_age_q);
-    build_curve_age_q <= !rst_n || !build_curve_pending_q ? '0 : age_step(build_curve_age_q);
-  end
-
-  assign solve_ctrl.stats_done = stats_done;
-  assign solve_ctrl.stats_result = result_e'(stats_result);
-  assign solve_ctrl.span_low = span_low;
-  assign solve_ctrl.span_high = span_high;
-  assign solve_ctrl.match_done = 1'b0;
-  assign solve_ctrl.curve_done = solve_curve_done;
-  assign solve_ctrl.busy = stats_pending_q || solve_curve_pending_q;
-  assign build_ctrl.done = build_done;
-  assign build_ctrl.result = result_e'(build_result);
-  assign build_ctrl.curve_done = build_curve_done;
-  assign build_ctrl.busy = build_pending_q || build_curve_pending_q;
-  assign build_ctrl.curve_valid = curve_valid;
-
   // APB: a setup phase, then an access phase held with its controls until pready
   logic apb_hold_q;
   logic [52:0] apb_controls;
@@ -434,20 +324,6 @@ module ost_seq_formal #(
     end else begin
       assume (!penable);
     end
-    if (op_accept) begin
-      assume (table_ctrl.op != TABLE_OP_NONE);
-    end
-    if (arm_accept) begin
-      assume (!armed_q);
-    end
-    if (table_ctrl.op == TABLE_OP_CANCEL && op_accept) begin
-      assume (armed_q && !commit_done);
-    end
-    if (commit_done) begin
-      assume (armed_q);
-    end
-    assume ((spare_state == SPARE_ARMED) == armed_q);
-    assume (spare_state <= SPARE_ARMED);
     if (clear_end) begin
       assume (clear_busy_q && !hist_ctrl.clear);
     end
@@ -456,21 +332,6 @@ module ost_seq_formal #(
     end
     if (words_q == 4'(RECORD_WORDS - 1)) begin
       assume (last_word);
-    end
-    if (stats_done) begin
-      assume (stats_pending_q);
-    end
-    assume (result_e'(stats_result) inside {RESULT_OK, RESULT_CLIPPING, RESULT_AMPLITUDE_LOW,
-        RESULT_TONE_LOCKED, RESULT_MISSING_CODE, RESULT_LOW_BIN_COUNT});
-    assume (result_e'(build_result) inside {RESULT_OK, RESULT_NON_MONOTONIC, RESULT_INL_LIMIT});
-    if (build_done) begin
-      assume (build_pending_q);
-    end
-    if (solve_curve_done) begin
-      assume (solve_curve_pending_q);
-    end
-    if (build_curve_done) begin
-      assume (build_curve_pending_q);
     end
     if (u_seq.calibration_start) begin
       assume (cfg.ack_timeout <= 32'(TIMEOUT_MAX));

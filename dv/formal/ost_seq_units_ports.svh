@@ -1,0 +1,22 @@
+// tables
+input logic op_accept,
+input logic [2:0] spare_state,
+input logic [1:0] spare_source,
+input logic [$clog2(LANES)-1:0] spare_lane,
+input logic table_init_end,
+input logic commit_done,
+input logic [$clog2(LANES)-1:0] commit_lane,
+input logic commit_timeout,
+input logic host_write,
+input logic [LANES-1:0][$clog2(LANES+1)-1:0] table_of_lane,
+
+// solver and build
+input logic stats_done,
+input logic [3:0] stats_result,
+input logic [CODE_W-1:0] span_low,
+input logic [CODE_W-1:0] span_high,
+input logic solve_curve_done,
+input logic build_done,
+input logic [3:0] build_result,
+input logic build_curve_done,
+input logic curve_valid,
