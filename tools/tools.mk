@@ -54,11 +54,11 @@ pnr_run = rm -rf $(PNR_WORK) && mkdir -p $(PNR_RESULTS) && \
     NUM_CORES=$(PNR_CORES) POST_FLOORPLAN_TCL=$(abspath tools/hooks/floorplan.tcl) \
     -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc $(PNR_STAGE) > $(PNR_WORK)/flow.log 2>&1 || { tail -n 30 $(PNR_WORK)/flow.log; false; }
 
-# eqcheck_run: netlist, work dir. The reference is the RTL as written, with the macros compared at
+# equivalence_run: netlist, work dir. The reference is the RTL as written, with the macros compared at
 # their pins, and the synthesis stages guide the search.
 EQCHECK_WALL ?= 3600
 EQCHECK_LIBS = $(SLOW_CELL_LIBS) $(ADDITIONAL_LIBS)
-eqcheck_run = rm -rf $(2) && mkdir -p $(2)/in && \
+equivalence_run = rm -rf $(2) && mkdir -p $(2)/in && \
   $(SYNTH) ref --top ost_top $(addprefix --lib ,$(EQCHECK_LIBS)) $(addprefix --blackbox ,$(MACROS)) \
     --ignore-assertions --findings $(2)/in/findings.txt -o $(2)/in/ref.v \
     $(shell sed -e 's,//.*,,' $(RTL_LIST)) > $(2)/ref.log 2>&1 || { cat $(2)/ref.log; false; } && \
