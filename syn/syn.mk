@@ -3,12 +3,12 @@ GATE_DIR = $(BUILD)/gate
 GATE_TEST ?= identity
 GATE_SEED ?= 1
 
-.PHONY: pnr layout signoff eqcheck eqcheck-synth eqcheck-route gate-sim reset-outputs
+.PHONY: pnr layout signoff equivalence equivalence-synth equivalence-route gate-sim reset-outputs
 
 # every step runs even when an earlier one fails, so that the figures are all reported
 pnr:
 	@status=0; \
-	for step in synth layout signoff eqcheck gate-sim reset-check; do \
+	for step in synth layout signoff equivalence gate-sim reset-check; do \
 	  echo "pnr: $$step"; \
 	  $(MAKE) --no-print-directory $$step || { echo "pnr: $$step failed"; status=1; }; \
 	done; \
@@ -21,13 +21,13 @@ layout:
 signoff:
 	syn/signoff_check $(PNR_REPORTS)
 
-eqcheck: eqcheck-synth eqcheck-route
+equivalence: equivalence-synth equivalence-route
 
-eqcheck-synth:
-	$(call eqcheck_run,$(BUILD)/synth/ost_top.v,$(BUILD)/eqcheck/synth)
+equivalence-synth:
+	$(call equivalence_run,$(BUILD)/synth/ost_top.v,$(BUILD)/equivalence/synth)
 
-eqcheck-route:
-	$(call eqcheck_run,$(PNR_RESULTS)/6_final.v,$(BUILD)/eqcheck/route)
+equivalence-route:
+	$(call equivalence_run,$(PNR_RESULTS)/6_final.v,$(BUILD)/equivalence/route)
 
 # one top-level test on the synthesized netlist, from unknown register values
 gate-sim:

@@ -72,8 +72,7 @@ and BC (FF, 0.77 V, 25 C) corners, with the same 50 ps.
 | Requirement | Measured | Target |
 |---|---|---|
 | 200 random commits under full traffic, with APB writes, cal_ack delays and resets: every sample equals the model's lookup, latency at most 8 cycles and the same for every lane | Every output word equal to the model's lookup in the table of record, latency 6 on every slot before and after each commit, 200 commits on each of seeds 1, 2 and 3 with absolute calibrations, cal_ack delays and pauses, rst_n and calibration resets | `make test` (commits_200) |
-| Relative: spurs at k fs/16 +/- fin fall by at least 20 dB after one round | On the RTL, 16 sub-ADCs with bows and steps up to 3 LSB and 0.5 LSB noise, 2^20-word records of a deterministic comb input, coherent 65,536-sample captures: largest spur 32.6 dB, summed spur power 35.5 dB (seed 1), worst of seeds 1 to 5 30.3 and 31.7 dB | `make absolute-acceptance-gated` | The same with each record cut into cal_ack windows of 2,000 to 6,000 cycles and user signal between them; `ABSOLUTE_GOLDEN_MULTIPLE` picks the calibration sine (about 25 minutes with six simulations at a time) |
-| `make spurs-acceptance` |
+| Relative: spurs at k fs/16 +/- fin fall by at least 20 dB after one round | On the RTL, 16 sub-ADCs with bows and steps up to 3 LSB and 0.5 LSB noise, 2^20-word records of a deterministic comb input, coherent 65,536-sample captures: largest spur 32.6 dB, summed spur power 35.5 dB (seed 1), worst of seeds 1 to 5 30.3 and 31.7 dB | `make spurs-acceptance` |
 | The same under random broadband input, at the default 2^32-word record | Bit-exact model on histograms drawn from the plant's code probabilities, 100 random plants: largest spur worst 22.5 dB, median 30.5 dB, summed spur power worst 24.3 dB, median 31.3 dB (over 1,000 plants the worst is 22.4 dB) | `make spurs-margin` |
 | Absolute: residual INL at most 0.25 LSB outside the outer 2% of codes, 2^24 samples a lane, 0.5 LSB noise | 0.063 LSB on the worst of 16 sub-ADCs, every table bit for bit against the model | `make absolute-acceptance` |
 | Absolute: NumPy floating-point model of the levels within 1/16 LSB of the RTL | 0.038 LSB | `make absolute-acceptance` |
@@ -94,7 +93,7 @@ and BC (FF, 0.77 V, 25 C) corners, with the same 50 ps.
 | Setup at 1,739 ps by the synthesis estimate | met with 3 ps to spare beyond the 50 ps uncertainty | `make synth` |
 | Cells after layout (fill and tap cells left out) | 87,083, area 142,461 um2, die 595.6 um square | `make layout` |
 | Router violations, routed nets | 0, and 92,778 of 92,778 signal nets routed | `make layout` |
-| Netlist against RTL | equivalent, synthesized and routed, every macro compared at its pins | `make eqcheck` |
+| Netlist against RTL | equivalent, synthesized and routed, every macro compared at its pins | `make equivalence` |
 | Top-level test on the synthesized netlist, from unknown register values | identity passes | `make gate-sim` |
 | Register bits unknown after four clocks of reset | 12,712 in 175 registers, datapath registers and the registers' access state (`u_regs.primed_q`, `kind_q`, `error_q`), which takes the APB inputs in the last reset cycle | `make reset-check` |
 | Control outputs in and after reset, from unknown values | low in the fourth reset cycle, known in the 16 idle cycles after it | `make reset-check` |
@@ -145,12 +144,13 @@ eight shared cores and 141 minutes of CPU time, so about 75 minutes are expected
 | `make model-selftest` | The model's hand-computed cases |
 | `make synth` | Full-size synthesis for ASAP7 at the slow corner and 575 MHz; reports in `build/synth/` |
 | `make reset-check` | After `make synth`: netlist register bits still unknown after four clocks of reset, then the control outputs (`m_axis_tvalid`, `pready`, `pslverr`, `cal_req`, `irq`) in a simulation of the netlist from unknown values |
-| `make pnr` | Release sign-off, outside the CI run: `synth`, `layout`, `signoff`, `eqcheck`, `gate-sim` and `reset-check` in turn, each run even if an earlier one fails; fails if any fails (10 to 15 minutes) |
+| `make pnr` | Release sign-off, outside the CI run: `synth`, `layout`, `signoff`, `equivalence`, `gate-sim` and `reset-check` in turn, each run even if an earlier one fails; fails if any fails (10 to 15 minutes) |
 | `make layout` | Place and route of the synthesized netlist under OpenROAD-flow-scripts, to GDS; results and reports in `build/pnr/` |
 | `make signoff` | After `make layout`: fails unless every net is routed, the router reports no violation, and setup and hold slack are not negative at WC and BC |
-| `make eqcheck` | After `make layout`: proves the synthesized and the routed netlist equal to the RTL |
+| `make equivalence` | After `make layout`: proves the synthesized and the routed netlist equal to the RTL |
 | `make gate-sim` | After `make synth`: the top-level test identity on the netlist, from unknown register values |
 | `make absolute-acceptance` | The absolute acceptance on 16 sub-ADCs at 2^24 words, one simulation a sub-ADC, then the NumPy levels and residual INL (about half an hour) |
+| `make absolute-acceptance-gated` | The same with each record cut into cal_ack windows of 2,000 to 6,000 cycles and user signal between them; `ABSOLUTE_GOLDEN_MULTIPLE` picks the calibration sine (about 25 minutes with six simulations at a time) |
 | `make spurs-acceptance` | One relative round on the RTL at 2^20-word records with sine captures before and after it, then the spur measurement (about 4 minutes and 2.6 GB); `SPUR_INPUT=uniform`, `SPUR_SEED` and `SPUR_RECORD_LOG2` change the run |
 | `make spurs-margin` | The same round on the model alone at the default 2^32-word record, over 100 random plants under random broadband input (about a minute) |
 
