@@ -32,14 +32,15 @@ There is one clock, ``clk``, nominally 575 MHz, and the APB port runs on it.
 live, pending and previous sets to zero (the identity), the generation to 0, the word index to 0,
 every register to its reset value (so adaptation is stopped and correction is on), every counter and
 status bit to zero, and ends any block, update and commit. While ``rst_n`` is low ``m_axis_tvalid``
-is low, no input word is taken, ``pready`` and ``pslverr`` are low and no APB access is taken. The
-first word presented in the cycle after ``rst_n`` rises is taken and treated as the first word after
-a gap. An APB access whose setup phase is in the first cycle after ``rst_n`` rises, or that was held
+is low, no input word is taken, ``pready`` and ``pslverr`` are low and no APB access is taken. Words
+presented in the 11 cycles before ``rst_n`` falls never leave the block. The first word presented in
+the cycle after ``rst_n`` rises is taken and treated as the first word after a gap. An APB access whose setup phase is in the first cycle after ``rst_n`` rises, or that was held
 in its setup phase through the end of reset, is served normally.
 
 The restart bit ``CTRL.RESTART`` acts in the cycle after its APB access phase (the command cycle).
 It ends a block in progress with DISCARDED, abandons an update in progress (DISCARDED), disarms a
-commit whose word has not been selected, and clears the loop-gain schedule and CONVERGED. It leaves
+commit whose word has not been selected, clears the boundary memory, and clears the loop-gain
+schedule, the convergence count and CONVERGED. It leaves
 the three parameter sets, the generation and every register setting unchanged. A commit whose word
 was selected completes.
 
@@ -81,7 +82,7 @@ Word in, word out
 
 A word presented with ``s_axis_tvalid`` high in cycle c leaves on ``m_axis_*`` in cycle c + 12
 (LATENCY) with ``m_axis_tvalid`` high. ``m_axis_tvalid`` is ``s_axis_tvalid`` delayed by exactly 12
-cycles, whatever the mode, the parameters or a commit. While ``m_axis_tvalid`` is low,
+cycles, whatever the mode, the parameters or a commit, except across ``rst_n`` (above). While ``m_axis_tvalid`` is low,
 ``m_axis_tdata`` and ``m_axis_tuser`` have no meaning. The output never stalls.
 
 Correction
@@ -107,11 +108,13 @@ Delay d      LSB 2^-18 Ts, range        Correction along the derivative. A slot 
              +/-1/8 Ts                  samples late by t Ts is corrected by d = -t.
 Bandwidth b  LSB 2^-17, range +/-1/4    Correction along E. A one-pole slot whose
                                         bandwidth is a fraction f above the nominal
-                                        is corrected by d and b of about -f.
+                                        is corrected by b of about -f and d of about
+                                        -0.12 f (fs / (2 pi fc)).
 ============ ========================== ================================================
 
 Ts is the aggregate sample period (108.7 ps at 9.2 GS/s). The delay range covers +/-13.6 ps with a
-resolution of 0.41 fs.
+resolution of 0.41 fs. The filters are fitted up to 0.42 fs, and the correction is specified for
+content up to 0.4 fs. Strong content above that is corrected less well and biases the estimate.
 
 Gaps
 ----
@@ -130,8 +133,8 @@ Bypass
 With ``CTRL.BYPASS`` set, a word is sent unchanged (``m_axis_tdata`` equals ``s_axis_tdata``). The
 bit is sampled when a word enters (the cycle it is presented), so bypass changes at one word. The
 marker and the generation in ``m_axis_tuser`` are kept in bypass, so commits go on while bypassed.
-Turning bypass on stops adaptation (a block in progress ends DISCARDED) without changing
-``CTRL.ADAPT``, which takes effect again when bypass is turned off.
+Turning bypass on stops adaptation without changing ``CTRL.ADAPT``, which takes effect again when
+bypass is turned off. A bypassed word never enters a block (see Blocks).
 
 Clip flags
 ----------
@@ -173,21 +176,22 @@ cycle or later (the candidates):
 
 * Immediate policy: the first candidate.
 * Boundary policy: the first candidate presented with ``acq_boundary`` high. A pulse of
-  ``acq_boundary`` in the arming cycle or later in a cycle without ``s_axis_tvalid`` is remembered
-  and selects the next candidate. The memory is cleared by the selection, a cancel, a restart and
-  ``rst_n``.
+  ``acq_boundary`` in the arming cycle or later, in a cycle without ``s_axis_tvalid`` or with a
+  candidate that the fence passes over, is remembered and selects the next candidate that the
+  fence allows. The memory is cleared by the selection, a cancel, a restart and ``rst_n``.
 * Boundary timeout: with ``BOUNDARY_TIMEOUT`` = T nonzero, the first candidate presented in cycle
   a + T or later, where a is the arming cycle, is selected even without a pulse, and
   ``IRQ.BOUNDARY_TIMEOUT`` is set when a word is selected for this reason alone. T = 0 disables the
   timeout. With the immediate policy the timeout has no effect.
 * Fence: a candidate presented in the COMMIT_FENCE (8) cycles that follow a selection cycle is
-  passed over. This can delay only a commit armed within those cycles.
+  passed over. This can delay only a commit armed within those cycles. A commit counts as armed up
+  to and including its selection cycle, so no other commit can arm before the cycle after it.
 
 A candidate presented in cycle c is selected in cycle c + 1, the selection cycle. At the end of the
 selection cycle the previous set takes the live set, the live set takes the committed set (the
 pending set, or for a revert the previous set, so that two reverts in a row restore the newer set),
 the generation increments and ``COMMIT_INDEX`` takes the word index of the selected word. Every
-register shows the commit to a read whose setup phase is in cycle c + 2 or later. The selected word
+register shows the commit to a read whose setup phase is in cycle c + 1 or later (see APB timing). The selected word
 is the first word corrected with the new set, it carries the marker (``m_axis_tuser`` bit TUSER_W)
 and the new generation, every earlier word uses the old set with the old generation and every later
 word the new set. No word is ever corrected with a mix of sets. Once selected, a commit always
@@ -206,20 +210,23 @@ Command      Carried out when                           Otherwise refused with
 ============ ========================================== ===============================
 COMMIT       No commit is armed                         ARMED
 REVERT       No commit is armed                         ARMED
-CANCEL       A commit is armed and not selected in      NOT_ARMED
-             the command cycle
+CANCEL       A commit is armed (armed before the        NOT_ARMED
+             command cycle) and the command cycle is
+             not its selection cycle
 ============ ========================================== ===============================
 
 A refused command changes nothing else, sets ``STATUS.CMD_CODE`` and ``IRQ.CMD_REFUSED``. A carried
-out command sets ``STATUS.CMD_CODE`` to OK. A command that arms while an update is in progress
-abandons the update, whose block is recorded DISCARDED.
+out command sets ``STATUS.CMD_CODE`` to OK. A command that arms while an update is in progress, its
+result cycle included, abandons the update, whose block is recorded DISCARDED. A CANCEL in the
+arming cycle of an update is refused with NOT_ARMED, because the commit is armed only from the
+cycle after.
 
 Host load of the pending set
 ----------------------------
 
 The host writes the pending set through its window. A write is taken only while ``CTRL.ADAPT`` is
-clear, no commit is armed and no update is in progress. Otherwise it ends with ``pslverr`` and
-changes nothing. Writes to the live and previous windows always end with ``pslverr``.
+clear, no commit is armed and no update is in progress, all judged in its last access cycle (the
+cycle with ``pready`` high). Otherwise it ends with ``pslverr`` and changes nothing. Writes to the live and previous windows always end with ``pslverr``.
 
 Estimation
 ==========
@@ -229,21 +236,24 @@ Blocks
 
 Adaptation runs while ``CTRL.ADAPT`` is set and ``CTRL.BYPASS`` is clear. A block is measured on the
 output words. It starts when adaptation runs, no commit is armed and no update is in progress, on
-the first valid output word whose generation is the current generation, the primer. The block then
-accumulates the N = 2^``BLOCK_LOG2`` output words that follow the primer, each in the cycle after
-the one before it. The primer only supplies the earlier samples of the first accumulated word's lag
-products. ``BLOCK_LOG2`` is sampled at the primer.
+the first valid output word that was not bypassed and whose generation is the current generation,
+the primer. The block then accumulates the N = 2^``BLOCK_LOG2`` output words that follow the primer,
+each in the cycle after the one before it. The primer only supplies the earlier samples of the
+first accumulated word's lag products. ``BLOCK_LOG2`` is sampled at the primer.
 
-A block is cut, and recorded DISCARDED, when one of these happens before its last word is
-accumulated:
+A block is cut when one of these happens in a cycle after its primer, up to and including the cycle
+of its last word:
 
-* a gap (a cycle without ``m_axis_tvalid``) after the primer,
-* a restart, ``CTRL.ADAPT`` cleared or ``CTRL.BYPASS`` set,
-* a commit armed (by any source).
+* a gap (a cycle without ``m_axis_tvalid``) or a bypassed output word,
+* a restart, ``CTRL.ADAPT`` cleared or ``CTRL.BYPASS`` set (in the cycle the command or write takes
+  effect),
+* a commit armed, by any source (its arming cycle).
 
-A bypassed word never enters a block. A cut block leaves the statistics window unchanged. The next
-block starts at the first output word that can be a primer, which is the commit word itself after a
-commit, because its generation is the new one.
+A block cut before its first word is accumulated is dropped without a result, and the next cycle may
+hold the next primer. A block cut later is recorded DISCARDED in the cycle after the cut, and the
+next primer may come in the cycle after that. A cut block leaves the statistics window unchanged.
+After a commit the next block starts at the commit word itself, because its generation is the new
+one.
 
 Statistics, checks and update
 -----------------------------
@@ -252,9 +262,14 @@ Let t be the cycle in which the last word of a whole block is on ``m_axis_tdata`
 result is recorded in cycle t + 4,096 (UPDATE_LATENCY), whatever the result, and a used block
 arms its new set in that cycle, which is its arming cycle. The update is in progress
 (``STATUS.UPDATE_BUSY``) from cycle t + 1 to the result cycle, and the next primer can come in
-the cycle after it. The statistics window shows the block to a read whose setup phase is after the
-result cycle. A cut block's result (DISCARDED) is recorded in the cycle after the cut, and an
-abandoned update's in the cycle after the command cycle, restart or arming that abandons it.
+the cycle after it. The statistics window takes the block's statistics at the end of cycle t + 7
+(STATS_LATENCY), including those of a block whose update is later abandoned. The limits, loop gains,
+clamps and convergence settings are sampled in cycle t + 1.
+
+An update in progress is abandoned, and its block recorded DISCARDED in the cycle after the cause,
+by a restart, by ``CTRL.ADAPT`` cleared or ``CTRL.BYPASS`` set, and by a commit armed from another
+source (a host COMMIT or REVERT in any cycle up to and including the result cycle). An abandoned
+update arms nothing, and the next primer may come in the cycle after its result.
 
 The checks run in this order. The first that fails names the result and the block is not used. Every threshold
 and formula is in *Ostrich-CAL skew calibrator numerics*.
@@ -283,9 +298,10 @@ unchanged bit for bit and arms nothing.
 The loop gain is ``LOOP_GAIN.MU_ACQ`` / 256 for the first ``ACQ_BLOCKS`` used blocks after
 ``rst_n`` or a restart, then ``LOOP_GAIN.MU_TRACK`` / 256. ``STATUS.ACQUISITION`` is high while the
 acquisition gain applies. A used block whose largest step, over all 48 parameters each in its own
-LSB, is at most ``LIM_CONVERGED.LIMIT`` counts towards convergence. ``LIM_CONVERGED.BLOCKS`` such
-blocks in a row set ``STATUS.CONVERGED``, and a used block with a larger step clears it and the
-count. A restart and ``rst_n`` clear it.
+LSB, after the loop gain and the mean removal and before the clamp, is at most
+``LIM_CONVERGED.LIMIT`` counts towards convergence. ``LIM_CONVERGED.BLOCKS`` such blocks in a row,
+counted over used blocks only, set ``STATUS.CONVERGED``. A used block with a larger step clears it
+and the count. A restart and ``rst_n`` clear both.
 
 Limits of blind estimation
 --------------------------
@@ -302,7 +318,8 @@ APB timing
 ----------
 
 Every access takes exactly one wait state: ``pready`` is low in the first cycle of the access phase
-and high in the second. ``pslverr`` is high with ``pready`` only for the refusals given here: a
+and high in the second. A read returns the value held in its first access cycle (the cycle after its
+setup phase). ``pslverr`` is high with ``pready`` only for the refusals given here: a
 write to a read-only register, to the live or previous window, a refused pending write, a write of
 ``BLOCK_LOG2`` outside 12 to 24, and any access outside the mapped addresses. A refused write
 changes nothing. ``pstrb`` is ignored.
@@ -315,10 +332,14 @@ Windows
 
 Each set window holds the gain of slot s at offset 4s, the delay at offset 0x40 + 4s and the
 bandwidth at 0x80 + 4s, as a 16-bit value sign-extended to 32 bits on reads. A pending write takes
-bits 15:0. Offsets from 0x40 + 4 SLOTS to 0x3F, and so on, read as 0.
+bits 15:0. With fewer than 16 slots the offsets past the last slot of each group read as 0. Offsets
+0xC0 to 0xFC of a set window are unmapped.
 
 The statistics window holds the statistics of the last whole block, frozen at its end. Each
-statistic is a signed 64-bit value in two words, low word first, sign-extended.
+statistic is a signed 64-bit value in two words, low word first, sign-extended. A read of a low word
+also latches its high word, and a read of a high word returns the value latched by the last read of
+a low word, so a statistic read low word first is never torn. ``COMMIT_INDEX_LO`` and
+``COMMIT_INDEX_HI`` work the same way. Offsets from 0x2D0 up are unmapped.
 
 ============== ==============================================================
 Offset         Statistic (s the slot, k the sensitivity kind)
@@ -343,10 +364,15 @@ Update ends and host COMMIT or REVERT in     The host command arms and the updat
 the same cycle                               abandoned (DISCARDED)
 Candidate selected and CANCEL in its         The selection wins, the commit completes, CANCEL
 selection cycle                              is refused with NOT_ARMED
+Candidate selected and COMMIT or REVERT in   The selection wins, the command is refused with
+its selection cycle                          ARMED
+Update ends and CANCEL in the same cycle     The update arms, CANCEL is refused with NOT_ARMED
 Restart and a selection in one cycle         The selection wins and completes
 Restart and an update's end in one cycle     The update is abandoned (DISCARDED)
-Block end and a commit armed in one cycle    The block is cut (DISCARDED)
-Pending write and an update ending           The write is refused with ``pslverr``
+A block's last word and a cut cause in one   The block is cut (DISCARDED)
+cycle
+Pending write completing and an update       The write is refused with ``pslverr``
+ending, or a commit arming
 Boundary pulse in the arming cycle           Counts for that commit
 IRQ_STATUS clear and an event on the same    The event wins and the bit stays set
 bit in one cycle
@@ -365,12 +391,12 @@ Offset  Name               Access Reset        Fields
 0x00C   BLOCK_LOG2         RW     16           [4:0] 12 to 24, other values refused
 0x010   LOOP_GAIN          RW     0x2080       [7:0] MU_ACQ, [15:8] MU_TRACK, units of 1/256
 0x014   ACQ_BLOCKS         RW     64           [15:0] used blocks at the acquisition gain
-0x018   CLIP_LEVELS        RW     0xFFEF0010   [15:0] CLIP_LO, [31:16] CLIP_HI, 12.4
+0x018   CLIP_LEVELS        RW     0xFFF0000F   [15:0] CLIP_LO, [31:16] CLIP_HI, 12.4
 0x01C   OVR_CTRL           RW     0            [7:0] POSITION, [8] ENABLE
 0x020   LIM_CLIP           RW     0x0010       [15:0] clip fraction, units of 2^-16
 0x024   LIM_ACTIVITY       RW     256          [31:0] mean power, LSB squared
-0x028   LIM_LOCKED         RW     0x0400       [15:0] relative spread, units of 2^-16
-0x02C   LIM_NARROW         RW     0x1000       [15:0] sensitivity test, units of 2^-16
+0x028   LIM_LOCKED         RW     0x0400       [15:0] locked-content statistic
+0x02C   LIM_NARROW         RW     0x1000       [15:0] sensitivity test
 0x030   LIM_CONVERGED      RW     0x00080010   [15:0] LIMIT, [23:16] BLOCKS
 0x034   CLAMP_GAIN         RW     0x7FFF       [15:0] largest magnitude of a gain
 0x038   CLAMP_DELAY        RW     0x7FFF       [15:0] largest magnitude of a delay
@@ -400,6 +426,8 @@ Offset  Name               Access Reset        Fields
 
 ``STATUS.ADAPTING`` is ``CTRL.ADAPT`` and not ``CTRL.BYPASS``. ``LAST_CODE`` is the result of the
 last block: 0 none, 1 UPDATED, 2 NARROWBAND, 3 DISCARDED, 4 CLIPPING, 5 LOW_ACTIVITY, 6 LOCKED.
+``BLOCK_COUNT`` and the other counters count in the result cycle. The exact formulas of
+``LIM_LOCKED`` and ``LIM_NARROW`` are in the numerics.
 ``CMD_CODE`` is that of the last command: 0 OK, 1 ARMED, 2 NOT_ARMED, 3 MULTIPLE. The counters are
 32 bits and wrap.
 
@@ -409,7 +437,7 @@ status bit is set. The events are:
 ================ ================================================================================
 Event            Set when
 ================ ================================================================================
-BLOCK_DONE       A block ends, whole or cut, with its result in ``LAST_CODE``
+BLOCK_DONE       A block's result is recorded in ``LAST_CODE`` (its result cycle), whole or cut
 UPDATE           A used block arms its new set
 COMMIT           A commit word is selected (the selection cycle)
 BOUNDARY_TIMEOUT A commit word was selected by the boundary timeout alone
