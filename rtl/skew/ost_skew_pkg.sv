@@ -14,8 +14,10 @@ package ost_skew_pkg;
   localparam int unsigned LATENCY = 12;
   // cycles after a selection cycle in which no further commit word is selected
   localparam int unsigned COMMIT_FENCE = 8;
-  // cycles from the last word of a whole block on the output to its result
+  // cycles from the last word of a whole block on the output to its result, and to the end of the
+  // block in the statistics
   localparam int unsigned UPDATE_LATENCY = 4096;
+  localparam int unsigned STATS_LATENCY = 7;
 
   localparam int unsigned GEN_W = 16;
   localparam int unsigned INDEX_W = 48;
@@ -142,8 +144,8 @@ package ost_skew_pkg;
   localparam logic [7:0] MU_ACQ_RESET = 8'd128;
   localparam logic [7:0] MU_TRACK_RESET = 8'd32;
   localparam logic [15:0] ACQ_BLOCKS_RESET = 16'd64;
-  localparam logic [15:0] CLIP_LO_RESET = 16'h0010;
-  localparam logic [15:0] CLIP_HI_RESET = 16'hFFEF;
+  localparam logic [15:0] CLIP_LO_RESET = 16'h000F;
+  localparam logic [15:0] CLIP_HI_RESET = 16'hFFF0;
   localparam logic [15:0] LIM_CLIP_RESET = 16'h0010;
   localparam logic [31:0] LIM_ACTIVITY_RESET = 32'd256;
   localparam logic [15:0] LIM_LOCKED_RESET = 16'h0400;
