@@ -249,8 +249,8 @@ of its last word:
   effect),
 * a commit armed, by any source (its arming cycle).
 
-A block cut before its first word is accumulated is dropped without a result, and the next cycle may
-hold the next primer. A block cut later is recorded DISCARDED in the cycle after the cut, and the
+A cycle that holds a cut cause holds no primer. A block cut before its first word is accumulated is
+dropped without a result, and the next cycle may hold the next primer. A block cut later is recorded DISCARDED in the cycle after the cut, and the
 next primer may come in the cycle after that. A cut block leaves the statistics window unchanged.
 After a commit the next block starts at the commit word itself, because its generation is the new
 one.
