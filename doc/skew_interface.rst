@@ -33,7 +33,7 @@ live, pending and previous sets to zero (the identity), the generation to 0, the
 every register to its reset value (so adaptation is stopped and correction is on), every counter and
 status bit to zero, and ends any block, update and commit. While ``rst_n`` is low ``m_axis_tvalid``
 is low, no input word is taken, ``pready`` and ``pslverr`` are low and no APB access is taken. Words
-presented in the 11 cycles before ``rst_n`` falls never leave the block. The first word presented in
+presented in the 12 cycles before ``rst_n`` falls never leave the block. The first word presented in
 the cycle after ``rst_n`` rises is taken and treated as the first word after a gap. An APB access whose setup phase is in the first cycle after ``rst_n`` rises, or that was held
 in its setup phase through the end of reset, is served normally.
 
