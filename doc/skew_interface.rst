@@ -322,7 +322,9 @@ and high in the second. A read returns the value held in its first access cycle 
 setup phase). ``pslverr`` is high with ``pready`` only for the refusals given here: a
 write to a read-only register, to the live or previous window, a refused pending write, a write of
 ``BLOCK_LOG2`` outside 12 to 24, and any access outside the mapped addresses. A refused write
-changes nothing. ``pstrb`` is ignored.
+changes nothing. ``pstrb`` and ``pprot`` are ignored, and so are ``paddr[1:0]``, so an unaligned
+address reaches the word that contains it. A ``BLOCK_LOG2`` write is judged on the whole 32-bit
+value. ``irq`` is low while ``rst_n`` is low.
 
 A register write takes effect at the end of its last access cycle, so a word presented in the next
 cycle sees it. ``CTRL.RESTART`` and ``CMD`` act in the cycle after the access (the command cycle).
@@ -332,8 +334,9 @@ Windows
 
 Each set window holds the gain of slot s at offset 4s, the delay at offset 0x40 + 4s and the
 bandwidth at 0x80 + 4s, as a 16-bit value sign-extended to 32 bits on reads. A pending write takes
-bits 15:0. With fewer than 16 slots the offsets past the last slot of each group read as 0. Offsets
-0xC0 to 0xFC of a set window are unmapped.
+bits 15:0. With fewer than 16 slots the offsets past the last slot of each group read as 0, and a
+pending write there changes nothing but is otherwise judged as any pending write. Offsets 0xC0 to
+0xFC of a set window are unmapped.
 
 The statistics window holds the statistics of the last whole block, frozen at its end. Each
 statistic is a signed 64-bit value in two words, low word first, sign-extended. A read of a low word
