@@ -245,8 +245,8 @@ A block is cut when one of these happens in a cycle after its primer, up to and 
 of its last word:
 
 * a gap (a cycle without ``m_axis_tvalid``) or a bypassed output word,
-* a restart, ``CTRL.ADAPT`` cleared or ``CTRL.BYPASS`` set (in the cycle the command or write takes
-  effect),
+* a restart in its command cycle, or ``CTRL.ADAPT`` cleared or ``CTRL.BYPASS`` set, in the first
+  cycle that holds the new value (the cycle after the write's last access cycle),
 * a commit armed, by any source (its arming cycle).
 
 A cycle that holds a cut cause holds no primer. A block cut before its first word is accumulated is
@@ -267,7 +267,8 @@ the cycle after it. The statistics window takes the block's statistics at the en
 clamps and convergence settings are sampled in cycle t + 1.
 
 An update in progress is abandoned, and its block recorded DISCARDED in the cycle after the cause,
-by a restart, by ``CTRL.ADAPT`` cleared or ``CTRL.BYPASS`` set, and by a commit armed from another
+by a restart, by ``CTRL.ADAPT`` cleared or ``CTRL.BYPASS`` set (the cause being in the first cycle
+that holds the new value), and by a commit armed from another
 source (a host COMMIT or REVERT in any cycle up to and including the result cycle). An abandoned
 update arms nothing, and the next primer may come in the cycle after its result.
 
@@ -279,8 +280,8 @@ Result        Block not used when
 ============= ====================================================================
 DISCARDED     The block was cut (above), or an update was abandoned
 CLIPPING      The fraction of clip-flagged input samples exceeds ``LIM_CLIP``
-LOW_ACTIVITY  The mean output power about the slot means is below ``LIM_ACTIVITY``
-              (small amplitude or DC)
+LOW_ACTIVITY  The mean output power about the mean of all slots is below
+              ``LIM_ACTIVITY`` (small amplitude or DC)
 LOCKED        The spread over the slots of the slot means, or of the slot means
               signed by word parity, exceeds ``LIM_LOCKED`` relative to the rms
               output

@@ -3,7 +3,9 @@ interface ost_skew_block_if #(
 ) ();
   import ost_skew_pkg::*;
 
-  // end of a block, whole or cut, with the statistics of the last whole block
+  // end of a block, whole or cut, with the statistics of the last whole block; ending is high in
+  // the cycle after the last word of a whole block was on the output
+  logic ending;
   logic done;
   logic cut;
   logic running;
@@ -16,12 +18,12 @@ interface ost_skew_block_if #(
   logic [$clog2(BLOCK_LOG2_MAX+1)-1:0] block_log2;
 
   modport stats(
-      output done, cut, running, lag, sum, parity_sum, sens, clip_count, words, block_log2
+      output ending, done, cut, running, lag, sum, parity_sum, sens, clip_count, words, block_log2
   );
   modport update(
-      input done, cut, running, lag, sum, parity_sum, sens, clip_count, words, block_log2
+      input ending, done, cut, running, lag, sum, parity_sum, sens, clip_count, words, block_log2
   );
   modport monitor(
-      input done, cut, running, lag, sum, parity_sum, sens, clip_count, words, block_log2
+      input ending, done, cut, running, lag, sum, parity_sum, sens, clip_count, words, block_log2
   );
 endinterface

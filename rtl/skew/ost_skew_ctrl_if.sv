@@ -43,8 +43,8 @@ interface ost_skew_ctrl_if ();
   modport fir(input bypass, clip_lo, clip_hi, overrange_enable, overrange_position);
   modport stats(input adapt, bypass, restart, block_log2, update_busy);
   modport update(
-      input restart, lim_clip, lim_activity, lim_locked, lim_narrow, lim_converged, conv_blocks,
-      input mu_acq, mu_track, acq_blocks, clamp_gain, clamp_delay, clamp_bw,
+      input adapt, bypass, restart, lim_clip, lim_activity, lim_locked, lim_narrow, lim_converged,
+      input conv_blocks, mu_acq, mu_track, acq_blocks, clamp_gain, clamp_delay, clamp_bw,
       output result_valid, result_code, update_busy, converged, clamped, acquisition,
       output converged_event, clamp_event
   );
