@@ -18,6 +18,10 @@ module ost_skew_update_program
   localparam int GAIN_STEP_SHIFT = 8 + UNIT_W - ost_skew_pkg::GAIN_FRAC_W;
   localparam int DELAY_STEP_SHIFT = 8 + UNIT_W - ost_skew_pkg::DELAY_FRAC_W;
   localparam int BW_STEP_SHIFT = 8 + UNIT_W - ost_skew_pkg::BW_FRAC_W;
+  // largest residuals of a block that is used, the parameter ranges in 2^-24
+  localparam int GAIN_RESIDUAL_LOG2 = 19;
+  localparam int DELAY_RESIDUAL_LOG2 = 21;
+  localparam int BW_RESIDUAL_LOG2 = 22;
 
   // registers
   localparam int ZERO = 0;
@@ -50,7 +54,9 @@ module ost_skew_update_program
   localparam int BW_MAX = 24;
   localparam int BW_MIN = 25;
   localparam int GAIN_LIMIT = 17;
+  localparam int GAIN_PEAK = 17;
   localparam int DELAY_LIMIT = 18;
+  localparam int DELAY_PEAK = 18;
   localparam int BW_LIMIT = 10;
   localparam int SPREAD = 14;
   localparam int LOCK_BOUND = 15;
@@ -73,6 +79,7 @@ module ost_skew_update_program
   localparam int HOLD = 26;
   localparam int NARROW = 27;
   localparam int HALF_TWIDDLE = 28;
+  localparam int BW_PEAK = 28;
   localparam int HALF_UNIT = 29;
   localparam int LIMIT32 = 30;
   localparam int UNIT = 31;
@@ -95,12 +102,12 @@ module ost_skew_update_program
   localparam int INTEGRATE_LOOP = 339;
   localparam int DELAY_HELD = 347;
   localparam int GAIN_START = 350;
-  localparam int STEPS_LOOP = 365;
-  localparam int APPLY_LOOP = 424;
-  localparam int NARROWBAND_FOUND = 450;
-  localparam int CLIPPING_FOUND = 452;
-  localparam int LOW_ACTIVITY_FOUND = 454;
-  localparam int LOCKED_FOUND = 456;
+  localparam int STEPS_LOOP = 368;
+  localparam int APPLY_LOOP = 442;
+  localparam int NARROWBAND_FOUND = 468;
+  localparam int CLIPPING_FOUND = 470;
+  localparam int LOW_ACTIVITY_FOUND = 472;
+  localparam int LOCKED_FOUND = 474;
 
   always_comb begin
     unique case (pc)
@@ -480,8 +487,8 @@ module ost_skew_update_program
       348: instr = loop(DELAY_HELD);
       349: instr = constant(DELAY_CENTRE, 0);
 
-      // steps: loop gain, zero mean, added to the live set and clamped last, with the gain the lag-0
-      // error less the bandwidth's share
+      // steps: loop gain, zero mean, added to the live set and clamped last, with the gain the
+      // lag-0 error less the bandwidth's share
       350: instr = setting(MU, SET_LOOP_GAIN);
       351: instr = sub(MU, ZERO, MU);
       352: instr = constant(T5, 1, GAIN_STEP_SHIFT - 1);
@@ -496,105 +503,127 @@ module ost_skew_update_program
       361: instr = constant(GAIN_MIN, 1, 62);
       362: instr = constant(DELAY_MIN, 1, 62);
       363: instr = constant(BW_MIN, 1, 62);
-      364: instr = less(ZERO, NARROW);
-      365: instr = load(T2, ARRAY_BANDWIDTH);
-      366: instr = load(T1, ARRAY_DELAY);
-      367: instr = load(T3, ARRAY_ERROR0);
-      368: instr = mul(T0, SENS_A, T2);
-      369: instr = sub(T1, T1, DELAY_CENTRE);
-      370: instr = mul(T1, T1, MU);
-      371: instr = mul(T2, T2, MU);
-      372: instr = sub(T3, T3, ERROR_MEAN0);
-      373: instr = sra(T3, T3, 1);
-      374: instr = add(T0, T0, HALF_UNIT);
-      375: instr = sra(T0, T0, UNIT_W);
-      376: instr = sub(T0, T3, T0);
-      377: instr = pick(T0, ZERO, T0);
-      378: instr = clamp(T0, T0, LIMIT32);
-      379: instr = mul(T0, T0, MU);
-      380: instr = add(T1, T1, T6);
-      381: instr = add(T2, T2, T7);
-      382: instr = sra(T1, T1, DELAY_STEP_SHIFT);
-      383: instr = sra(T2, T2, BW_STEP_SHIFT);
-      384: instr = store(ARRAY_DELAY, T1);
-      385: instr = store(ARRAY_BANDWIDTH, T2);
-      386: instr = add(DELAY_SUM, DELAY_SUM, T1);
-      387: instr = add(BW_SUM, BW_SUM, T2);
-      388: instr = max(DELAY_MAX, DELAY_MAX, T1);
-      389: instr = min(DELAY_MIN, DELAY_MIN, T1);
-      390: instr = max(BW_MAX, BW_MAX, T2);
-      391: instr = min(BW_MIN, BW_MIN, T2);
-      392: instr = add(T0, T0, T5);
-      393: instr = sra(T0, T0, GAIN_STEP_SHIFT);
-      394: instr = store(ARRAY_GAIN, T0);
-      395: instr = add(GAIN_SUM, GAIN_SUM, T0);
-      396: instr = max(GAIN_MAX, GAIN_MAX, T0);
-      397: instr = min(GAIN_MIN, GAIN_MIN, T0);
-      398: instr = loop(STEPS_LOOP);
-      399: instr = constant(T0, 1, SLOT_LOG2 - 1);
-      400: instr = add(GAIN_SUM, GAIN_SUM, T0);
-      401: instr = add(DELAY_SUM, DELAY_SUM, T0);
-      402: instr = add(BW_SUM, BW_SUM, T0);
-      403: instr = sra(GAIN_SUM, GAIN_SUM, SLOT_LOG2);
-      404: instr = sra(DELAY_SUM, DELAY_SUM, SLOT_LOG2);
-      405: instr = sra(BW_SUM, BW_SUM, SLOT_LOG2);
-      406: instr = sub(GAIN_MAX, GAIN_MAX, GAIN_SUM);
-      407: instr = sub(DELAY_MAX, DELAY_MAX, DELAY_SUM);
-      408: instr = sub(BW_MAX, BW_MAX, BW_SUM);
-      409: instr = sub(GAIN_MIN, GAIN_SUM, GAIN_MIN);
-      410: instr = sub(DELAY_MIN, DELAY_SUM, DELAY_MIN);
-      411: instr = sub(BW_MIN, BW_SUM, BW_MIN);
-      412: instr = max(LARGEST, GAIN_MAX, GAIN_MIN);
-      413: instr = max(LARGEST, LARGEST, DELAY_MAX);
-      414: instr = max(LARGEST, LARGEST, DELAY_MIN);
-      415: instr = max(LARGEST, LARGEST, BW_MAX);
-      416: instr = max(LARGEST, LARGEST, BW_MIN);
-      417: instr = constant(T7, 32767);
-      418: instr = setting(GAIN_LIMIT, SET_CLAMP_GAIN);
-      419: instr = setting(DELAY_LIMIT, SET_CLAMP_DELAY);
-      420: instr = setting(BW_LIMIT, SET_CLAMP_BW);
-      421: instr = min(GAIN_LIMIT, GAIN_LIMIT, T7);
-      422: instr = min(DELAY_LIMIT, DELAY_LIMIT, T7);
-      423: instr = min(BW_LIMIT, BW_LIMIT, T7);
-      424: instr = load(T0, ARRAY_GAIN);
-      425: instr = load(T1, ARRAY_DELAY);
-      426: instr = load(T2, ARRAY_BANDWIDTH);
-      427: instr = live(T3, PARAM_GAIN);
-      428: instr = live(T4, PARAM_DELAY);
-      429: instr = live(T5, PARAM_BW);
-      430: instr = sub(T0, T0, GAIN_SUM);
-      431: instr = sub(T1, T1, DELAY_SUM);
-      432: instr = sub(T2, T2, BW_SUM);
-      433: instr = add(T0, T0, T3);
-      434: instr = add(T1, T1, T4);
-      435: instr = add(T2, T2, T5);
-      436: instr = clamp(T0, T0, GAIN_LIMIT, 1'b1);
-      437: instr = clamp(T1, T1, DELAY_LIMIT, 1'b1);
-      438: instr = clamp(T2, T2, BW_LIMIT, 1'b1);
-      439: instr = store(ARRAY_NEXT_GAIN, T0);
-      440: instr = store(ARRAY_NEXT_DELAY, T1);
-      441: instr = store(ARRAY_NEXT_BW, T2);
-      442: instr = loop(APPLY_LOOP);
+      364: instr = constant(GAIN_PEAK, 0);
+      365: instr = constant(DELAY_PEAK, 0);
+      366: instr = constant(BW_PEAK, 0);
+      367: instr = less(ZERO, NARROW);
+      368: instr = load(T2, ARRAY_BANDWIDTH);
+      369: instr = load(T1, ARRAY_DELAY);
+      370: instr = load(T3, ARRAY_ERROR0);
+      371: instr = mul(T0, SENS_A, T2);
+      372: instr = abs(T4, T2);
+      373: instr = sub(T1, T1, DELAY_CENTRE);
+      374: instr = max(BW_PEAK, BW_PEAK, T4);
+      375: instr = abs(T4, T1);
+      376: instr = mul(T1, T1, MU);
+      377: instr = mul(T2, T2, MU);
+      378: instr = max(DELAY_PEAK, DELAY_PEAK, T4);
+      379: instr = sub(T3, T3, ERROR_MEAN0);
+      380: instr = sra(T3, T3, 1);
+      381: instr = add(T0, T0, HALF_UNIT);
+      382: instr = sra(T0, T0, UNIT_W);
+      383: instr = sub(T0, T3, T0);
+      384: instr = pick(T0, ZERO, T0);
+      385: instr = clamp(T0, T0, LIMIT32);
+      386: instr = abs(T4, T0);
+      387: instr = mul(T0, T0, MU);
+      388: instr = max(GAIN_PEAK, GAIN_PEAK, T4);
+      389: instr = add(T1, T1, T6);
+      390: instr = add(T2, T2, T7);
+      391: instr = sra(T1, T1, DELAY_STEP_SHIFT);
+      392: instr = sra(T2, T2, BW_STEP_SHIFT);
+      393: instr = store(ARRAY_DELAY, T1);
+      394: instr = store(ARRAY_BANDWIDTH, T2);
+      395: instr = add(DELAY_SUM, DELAY_SUM, T1);
+      396: instr = add(BW_SUM, BW_SUM, T2);
+      397: instr = max(DELAY_MAX, DELAY_MAX, T1);
+      398: instr = min(DELAY_MIN, DELAY_MIN, T1);
+      399: instr = max(BW_MAX, BW_MAX, T2);
+      400: instr = min(BW_MIN, BW_MIN, T2);
+      401: instr = add(T0, T0, T5);
+      402: instr = sra(T0, T0, GAIN_STEP_SHIFT);
+      403: instr = store(ARRAY_GAIN, T0);
+      404: instr = add(GAIN_SUM, GAIN_SUM, T0);
+      405: instr = max(GAIN_MAX, GAIN_MAX, T0);
+      406: instr = min(GAIN_MIN, GAIN_MIN, T0);
+      407: instr = loop(STEPS_LOOP);
+
+      // residual test
+      408: instr = constant(T4, 1, GAIN_RESIDUAL_LOG2);
+      409: instr = less(T4, GAIN_PEAK);
+      410: instr = constant(T4, 1, DELAY_RESIDUAL_LOG2);
+      411: instr = branch(1'b1, LOCKED_FOUND);
+      412: instr = less(T4, DELAY_PEAK);
+      413: instr = constant(T4, 1, BW_RESIDUAL_LOG2);
+      414: instr = branch(1'b1, LOCKED_FOUND);
+      415: instr = less(T4, BW_PEAK);
+      416: instr = constant(T0, 1, SLOT_LOG2 - 1);
+      417: instr = branch(1'b1, LOCKED_FOUND);
+
+      // step means and the largest centred step
+      418: instr = add(GAIN_SUM, GAIN_SUM, T0);
+      419: instr = add(DELAY_SUM, DELAY_SUM, T0);
+      420: instr = add(BW_SUM, BW_SUM, T0);
+      421: instr = sra(GAIN_SUM, GAIN_SUM, SLOT_LOG2);
+      422: instr = sra(DELAY_SUM, DELAY_SUM, SLOT_LOG2);
+      423: instr = sra(BW_SUM, BW_SUM, SLOT_LOG2);
+      424: instr = sub(GAIN_MAX, GAIN_MAX, GAIN_SUM);
+      425: instr = sub(DELAY_MAX, DELAY_MAX, DELAY_SUM);
+      426: instr = sub(BW_MAX, BW_MAX, BW_SUM);
+      427: instr = sub(GAIN_MIN, GAIN_SUM, GAIN_MIN);
+      428: instr = sub(DELAY_MIN, DELAY_SUM, DELAY_MIN);
+      429: instr = sub(BW_MIN, BW_SUM, BW_MIN);
+      430: instr = max(LARGEST, GAIN_MAX, GAIN_MIN);
+      431: instr = max(LARGEST, LARGEST, DELAY_MAX);
+      432: instr = max(LARGEST, LARGEST, DELAY_MIN);
+      433: instr = max(LARGEST, LARGEST, BW_MAX);
+      434: instr = max(LARGEST, LARGEST, BW_MIN);
+      435: instr = constant(T7, 32767);
+      436: instr = setting(GAIN_LIMIT, SET_CLAMP_GAIN);
+      437: instr = setting(DELAY_LIMIT, SET_CLAMP_DELAY);
+      438: instr = setting(BW_LIMIT, SET_CLAMP_BW);
+      439: instr = min(GAIN_LIMIT, GAIN_LIMIT, T7);
+      440: instr = min(DELAY_LIMIT, DELAY_LIMIT, T7);
+      441: instr = min(BW_LIMIT, BW_LIMIT, T7);
+      442: instr = load(T0, ARRAY_GAIN);
+      443: instr = load(T1, ARRAY_DELAY);
+      444: instr = load(T2, ARRAY_BANDWIDTH);
+      445: instr = live(T3, PARAM_GAIN);
+      446: instr = live(T4, PARAM_DELAY);
+      447: instr = live(T5, PARAM_BW);
+      448: instr = sub(T0, T0, GAIN_SUM);
+      449: instr = sub(T1, T1, DELAY_SUM);
+      450: instr = sub(T2, T2, BW_SUM);
+      451: instr = add(T0, T0, T3);
+      452: instr = add(T1, T1, T4);
+      453: instr = add(T2, T2, T5);
+      454: instr = clamp(T0, T0, GAIN_LIMIT, 1'b1);
+      455: instr = clamp(T1, T1, DELAY_LIMIT, 1'b1);
+      456: instr = clamp(T2, T2, BW_LIMIT, 1'b1);
+      457: instr = store(ARRAY_NEXT_GAIN, T0);
+      458: instr = store(ARRAY_NEXT_DELAY, T1);
+      459: instr = store(ARRAY_NEXT_BW, T2);
+      460: instr = loop(APPLY_LOOP);
 
       // convergence and the result
-      443: instr = setting(T0, SET_LIM_CONVERGED);
-      444: instr = less(LARGEST, T0, 1'b1);
-      445: instr = flag(FLAG_SMALL_STEP);
-      446: instr = less(ZERO, NARROW);
-      447: instr = branch(1'b1, NARROWBAND_FOUND);
-      448: instr = outcome(CODE_UPDATED);
-      449: instr = finish();
-      450: instr = outcome(CODE_NARROWBAND);
-      451: instr = finish();
+      461: instr = setting(T0, SET_LIM_CONVERGED);
+      462: instr = less(LARGEST, T0, 1'b1);
+      463: instr = flag(FLAG_SMALL_STEP);
+      464: instr = less(ZERO, NARROW);
+      465: instr = branch(1'b1, NARROWBAND_FOUND);
+      466: instr = outcome(CODE_UPDATED);
+      467: instr = finish();
+      468: instr = outcome(CODE_NARROWBAND);
+      469: instr = finish();
 
-      452: instr = outcome(CODE_CLIPPING);
-      453: instr = finish();
+      470: instr = outcome(CODE_CLIPPING);
+      471: instr = finish();
 
-      454: instr = outcome(CODE_LOW_ACTIVITY);
-      455: instr = finish();
+      472: instr = outcome(CODE_LOW_ACTIVITY);
+      473: instr = finish();
 
-      456: instr = outcome(CODE_LOCKED);
-      457: instr = finish();
+      474: instr = outcome(CODE_LOCKED);
+      475: instr = finish();
       default: instr = finish();
     endcase
   end

@@ -28,6 +28,16 @@ module ost_skew_update_tb;
     int seed,
     int block_log2
   );
+  import "DPI-C" function void model_two_tone_stats(
+    int seed,
+    int block_log2,
+    int phase_step
+  );
+  import "DPI-C" function int model_limit_stats(
+    int kind,
+    int above,
+    int block_log2
+  );
   import "DPI-C" function void model_set_live(
     int kind,
     int slot,
@@ -504,6 +514,46 @@ module ost_skew_update_tb;
     default_settings();
   endtask
 
+  // two equal tones at 0.1 and 0.4 fs on a matched plant, over the sum of their phases
+  task automatic two_tone_blocks(int seed);
+    int locked;
+    locked = 0;
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        set_live(kind, slot, 0);
+      end
+    end
+    for (int phase_step = 0; phase_step < 8; phase_step++) begin
+      model_two_tone_stats(seed + phase_step, BLOCK_LOG2_MIN, phase_step);
+      if (model_run(BLOCK_LOG2_MIN) == CODE_LOCKED) locked++;
+      run_block(BLOCK_LOG2_MIN, CAUSE_NONE, 0);
+    end
+    if (locked == 0) begin
+      $error("two tones at 0.1 and 0.4 fs never held as LOCKED");
+      errors++;
+    end
+  endtask
+
+  // each residual kind just below its limit and just past it
+  task automatic limit_blocks();
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int above = 0; above < 2; above++) begin
+        int block_log2;
+        int found;
+        int code;
+        block_log2 = BLOCK_LOG2_MIN + $urandom_range(2);
+        found = model_limit_stats(kind, above, block_log2);
+        code = model_run(block_log2);
+        if (found != kind || (above != 0) != (code == CODE_LOCKED)) begin
+          $error("residual kind %0d above %0d: limit of kind %0d met, model code %0d", kind, above,
+                 found, code);
+          errors++;
+        end
+        run_block(block_log2, CAUSE_NONE, 0);
+      end
+    end
+  endtask
+
   initial begin
     int seed;
     // the simulator's seed drives both sides
@@ -528,6 +578,8 @@ module ost_skew_update_tb;
     @(negedge clk);
 
     plant_blocks(seed);
+    two_tone_blocks(seed);
+    limit_blocks();
     random_blocks(BLOCKS);
     abandon_blocks();
     clamp_blocks();

@@ -1,7 +1,9 @@
 // reference side of the update bench: block statistics, the live set and update() of the model
+#include <algorithm>
 #include <cmath>
 #include <cstdint>
 #include <random>
+#include <vector>
 
 #include "../../model/ost_skew_arith.h"
 #include "../../model/ost_skew_plant.h"
@@ -32,9 +34,42 @@ int64_t draw(int64_t low, int64_t high) {
   return std::uniform_int_distribution<int64_t>(low, high)(bench.random);
 }
 
+// block statistics of the plant through the correction with the live set
+void measure(ost_skew::Plant& plant, int block_log2) {
+  using namespace ost_skew;
+  const int slots = bench.config.slots;
+  const int words = (1 << block_log2) + 1;
+  std::vector<std::vector<uint16_t>> input_words(words + 1, std::vector<uint16_t>(slots));
+  for (auto& word : input_words) {
+    int overrange = 0;
+    plant.word(word.data(), &overrange);
+  }
+  BlockAccumulator accumulator;
+  std::vector<uint16_t> out(slots);
+  std::vector<int32_t> d(slots);
+  std::vector<int32_t> e(slots);
+  for (int m = 0; m < words; ++m) {
+    const uint16_t* prev = m > 0 ? input_words[m - 1].data() : nullptr;
+    correct_word(bench.config, prev, input_words[m].data(), input_words[m + 1].data(), m > 0, true,
+                 bench.live, false, out.data(), d.data(), e.data());
+    if (m == 0) {
+      accumulator.prime(bench.config, block_log2, out.data(), d.data(), e.data());
+      continue;
+    }
+    int clip = 0;
+    for (int s = 0; s < slots; ++s) {
+      if (input_words[m][s] <= 0x0010 || input_words[m][s] >= 0xFFEF) clip |= 1 << s;
+    }
+    accumulator.add(out.data(), d.data(), e.data(), clip);
+  }
+  bench.stats = accumulator.stats();
+}
+
 }  // namespace
 
 extern "C" {
+
+int model_run(int block_log2);
 
 void model_configure(int slots, int seed) {
   bench.config.slots = slots;
@@ -94,21 +129,27 @@ long long model_get_stat(int kind, int index) {
 }
 
 // Random statistics of a plausible block of 2^block_log2 words: a common power with a small
-// per-slot spread, lag products below it, slot sums near zero. spread is in units of 2^-16 of the
-// power and lock in whole LSB of slot mean.
+// per-slot spread, lag products below the two slots' own powers, slot sums near zero. spread is in
+// units of 2^-16 of the power (an eighth of it for the lag products) and lock in whole LSB of slot
+// mean.
 void model_random_stats(int block_log2, int power, int spread, int lock, int clip) {
   BlockStats& s = bench.stats;
   const int slots = bench.config.slots;
   const int64_t words = int64_t{1} << block_log2;
   s = BlockStats{};
+  std::vector<int64_t> slot_power(slots);
   for (int slot = 0; slot < slots; ++slot) {
-    const int64_t slot_power = power + draw(-spread, spread) * power / 65536;
+    slot_power[slot] = power + draw(-spread, spread) * power / 65536;
     const int64_t mean = draw(-lock, lock);
     s.sum[slot] = mean * words + draw(-8, 8) * (int64_t{1} << (block_log2 / 2));
     s.parity[slot] = draw(-lock, lock) * words + draw(-8, 8) * (int64_t{1} << (block_log2 / 2));
-    s.lag[0][slot] = slot_power * words + mean * mean * words;
-    s.lag[1][slot] = (slot_power * (45000 + draw(-spread, spread)) / 65536) * words;
-    s.lag[2][slot] = (slot_power * (20000 + draw(-spread, spread)) / 65536) * words;
+    s.lag[0][slot] = slot_power[slot] * words + mean * mean * words;
+  }
+  for (int slot = 0; slot < slots; ++slot) {
+    const int64_t own1 = (slot_power[slot] + slot_power[(slot + slots - 1) % slots]) / 2;
+    const int64_t own2 = (slot_power[slot] + slot_power[(slot + slots - 2) % slots]) / 2;
+    s.lag[1][slot] = (own1 * (45000 + draw(-spread, spread) / 8) / 65536) * words;
+    s.lag[2][slot] = (own2 * (20000 + draw(-spread, spread) / 8) / 65536) * words;
   }
   for (int k = 0; k < ost_skew::kSensKinds; ++k) {
     s.sens[k] = draw(-power, power) * (words / 8) * 2;
@@ -160,32 +201,120 @@ void model_plant_stats(int input, int seed, int block_log2) {
   }
   plant.set_tones(tones);
   plant.restart(static_cast<uint64_t>(random.next() & 0xFFFF));
+  measure(plant, block_log2);
+}
 
-  const int words = (1 << block_log2) + 1;
-  std::vector<std::vector<uint16_t>> input_words(words + 1, std::vector<uint16_t>(slots));
-  for (auto& word : input_words) {
-    int overrange = 0;
-    plant.word(word.data(), &overrange);
+// Statistics of two equal tones at 0.1 and 0.4 fs on a matched plant, the sum of their phases
+// phase_step x pi/4. The sum decides whether the alternating slot pattern lands in lag 0 or lag 1.
+void model_two_tone_stats(int seed, int block_log2, int phase_step) {
+  using namespace ost_skew;
+  Random random(static_cast<uint64_t>(seed) * 104729 + 11);
+  Plant plant(bench.config.slots);
+  plant.seed(static_cast<uint64_t>(seed));
+  for (int s = 0; s < bench.config.slots; ++s) {
+    Lane lane;
+    lane.bandwidth_ghz = kNominalBandwidthGhz;
+    plant.set_lane(s, lane);
   }
-  BlockAccumulator accumulator;
-  std::vector<uint16_t> out(slots);
-  std::vector<int32_t> d(slots);
-  std::vector<int32_t> e(slots);
-  for (int m = 0; m < words; ++m) {
-    const uint16_t* prev = m > 0 ? input_words[m - 1].data() : nullptr;
-    correct_word(bench.config, prev, input_words[m].data(), input_words[m + 1].data(), m > 0, true,
-                 bench.live, false, out.data(), d.data(), e.data());
-    if (m == 0) {
-      accumulator.prime(bench.config, block_log2, out.data(), d.data(), e.data());
-      continue;
+  plant.set_noise(0.5);
+  const double first = 2.0 * M_PI * random.uniform();
+  const double sum = phase_step * M_PI / 4.0;
+  plant.set_tones({{0.1, dbfs_amplitude(-7.0), first}, {0.4, dbfs_amplitude(-7.0), sum - first}});
+  plant.restart(static_cast<uint64_t>(random.next() & 0xFFFF));
+  measure(plant, block_log2);
+}
+
+// Statistics that put one residual kind (0 gain, 1 delay, 2 bandwidth) just below its limit, or
+// with above set just past it. A smooth block is built from fixed relative sensitivities, then
+// one statistic of one slot is moved by bisection to the last value that the update still uses:
+// lag 0 for the gain (the lag products following the two slots' own powers), lag 1 for the delay
+// and lag 2 for the bandwidth. Returns the kind whose limit was met, or -1 if none was.
+int model_limit_stats(int kind, int above, int block_log2) {
+  using namespace ost_skew;
+  const int slots = bench.config.slots;
+  const int64_t words = int64_t{1} << block_log2;
+  const int target = static_cast<int>(draw(0, slots - 1));
+  const int64_t sign = draw(0, 1) ? 1 : -1;
+  std::vector<int64_t> power(slots);
+  std::vector<int64_t> ratio1(slots);
+  std::vector<int64_t> ratio2(slots);
+  std::vector<int64_t> sum(slots);
+  std::vector<int64_t> parity(slots);
+  for (int s = 0; s < slots; ++s) {
+    power[s] = (4000 + draw(-8, 8)) * words;
+    ratio1[s] = 45000 + draw(-2, 2);
+    ratio2[s] = 20000 + draw(-2, 2);
+    sum[s] = draw(-8, 8) * (int64_t{1} << (block_log2 / 2));
+    parity[s] = draw(-8, 8) * (int64_t{1} << (block_log2 / 2));
+  }
+  // a, c1, c1', c2, c2', k1 and k2 in 2^-16, and the divisor of each sensitivity
+  const int64_t relative[kSensKinds] = {1300, 650, -650, 7900, 2000, 6550, 650, 0};
+  const int64_t scale[kSensKinds] = {8, 8, 8, 8, 8, 2, 2, 0};
+
+  auto build = [&](int64_t shift) {
+    BlockStats& s = bench.stats;
+    s = BlockStats{};
+    std::vector<int64_t> lag0 = power;
+    if (kind == 0) lag0[target] += shift;
+    int64_t total = 0;
+    for (int slot = 0; slot < slots; ++slot) {
+      const int64_t own1 = (lag0[slot] + lag0[(slot + slots - 1) % slots]) / 2;
+      const int64_t own2 = (lag0[slot] + lag0[(slot + slots - 2) % slots]) / 2;
+      s.lag[0][slot] = lag0[slot];
+      s.lag[1][slot] = own1 / 65536 * ratio1[slot];
+      s.lag[2][slot] = own2 / 65536 * ratio2[slot];
+      s.sum[slot] = sum[slot];
+      s.parity[slot] = parity[slot];
+      total += lag0[slot];
     }
-    int clip = 0;
+    if (kind == 1) s.lag[1][target] += shift;
+    if (kind == 2) s.lag[2][target] += shift;
+    const int64_t mean = total / slots;
+    for (int k = 0; k < kSensKinds; ++k) s.sens[k] = mean / 65536 * relative[k] * scale[k];
+    s.clip = 0;
+    s.words = static_cast<uint32_t>(words);
+  };
+  auto used = [&](int64_t shift) {
+    build(shift);
+    const Code code = static_cast<Code>(model_run(block_log2));
+    return code == Code::Updated || code == Code::Narrowband;
+  };
+
+  // a shift far enough to lock, then the boundary between the two
+  int64_t below = 0;
+  int64_t beyond = sign;
+  while (used(beyond)) {
+    below = beyond;
+    beyond *= 2;
+    if (std::llabs(beyond) > words * 4000) return -1;
+  }
+  while (std::llabs(beyond - below) > 1) {
+    const int64_t middle = below + (beyond - below) / 2;
+    if (used(middle)) {
+      below = middle;
+    } else {
+      beyond = middle;
+    }
+  }
+
+  // the kind nearest its limit on the side still used
+  used(below);
+  const int64_t limit[kKinds] = {int64_t{1} << 19, int64_t{1} << 21, int64_t{1} << 22};
+  int nearest = -1;
+  double nearest_ratio = 0.0;
+  for (int k = 0; k < kKinds; ++k) {
+    int64_t peak = 0;
     for (int s = 0; s < slots; ++s) {
-      if (input_words[m][s] <= 0x0010 || input_words[m][s] >= 0xFFEF) clip |= 1 << s;
+      peak = std::max<int64_t>(peak, std::llabs(bench.result.trace.residual[k][s]));
     }
-    accumulator.add(out.data(), d.data(), e.data(), clip);
+    const double ratio = static_cast<double>(peak) / static_cast<double>(limit[k]);
+    if (ratio > nearest_ratio) {
+      nearest = k;
+      nearest_ratio = ratio;
+    }
   }
-  bench.stats = accumulator.stats();
+  if (above) build(beyond);
+  return nearest_ratio > 0.999 ? nearest : -1;
 }
 
 void model_set_live(int kind, int slot, int value) {
