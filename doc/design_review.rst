@@ -183,3 +183,70 @@ The spacing between histogram clears was added after a formal proof of the histo
    could either suppress the clear pulse or let the clear run. The           RESET_ABORT is recorded, as for any calibration  cycles after the START command cycle, the
    two leave different histograms and counts.                                shown in CLEAR.                                  first at the clear's first cycle)
 == ================================================================ ======== ================================================ ==========================================
+
+Skew calibrator
+===============
+
+The plan of the skew calibrator was reviewed before design work against the requirements, on a
+NumPy model of the expected statistics and an exact one-pole plant. Its findings are S1 to S7. The
+interface reference and the numerics that refined the plan were then reviewed as a changed plan
+(findings F1 to F12), and the residual test of LOCKED that the top-level tests showed to be needed
+was reviewed once more (R1 to R3). The skew-study cases named below run on the bit-exact model
+(``make skew-study``), the other tests on the RTL against the model.
+
+=== ================================================================ ======== ================================================ ==========================================
+#   Failing case                                                     Severity Fix                                              Covered by
+=== ================================================================ ======== ================================================ ==========================================
+S1  The bandwidth filter followed only the even part of a one-pole   High     E follows u^2/(1 + j u), so a one-pole mismatch  skew-study pattern_bw_1 to pattern_bw_8;
+    mismatch. With bandwidth mismatch alone the loop settled with             is exactly a D term plus an E term.              ``make skew-margin``
+    b off by 0.16 and the 0.35 fs spur rose from -55 to -47.5 dBc.
+S2  The signs of the gain and bandwidth sensitivities depend on the  High     Sensitivities measured in each block from the    skew-study adapt_flat05_45,
+    input spectrum, so a fixed law diverged on other inputs.                  products with D and E, and the bandwidth solved  adapt_flat10_40, adapt_two_tones and the
+                                                                              per slot pattern. A pattern response below       single tones, each converging or holding
+                                                                              ``LIM_NARROW`` gives NARROWBAND.
+S3  On a NARROWBAND block the delay statistic took a held gain as    High     The delay statistic is normalized by the two     skew-study low_frequency_sine;
+    skew: 1.07 ps from a 0.1% gain difference on a 0.05 fs sine.              slots' own lag-0 powers.                         ``hold_narrowband``
+S4  LOCKED on the lag-0 spread could not tell locked content from    High     LOCKED on the slot means and parity-signed       skew-study locked_*; ``hold_locked``
+    the mismatch or short-block noise. A matched plant with an fs/8           means. The acceptance multitone has no pair
+    tone 27 dB down settled at -41.9 dBc.                                     summing or differing by a multiple of fs/16.
+S5  Gaps could not be filtered as one stream at a fixed latency.     Medium   Windows that cross a gap get no D or E terms, no ``identity``, ``commits_200``,
+                                                                              product crosses a gap, and the block is cut.     ``hold_discarded``, correction unit bench
+S6  Clamping before removing the mean pushed a clamped value past    Medium   Mean removed from the step, clamp last.          Update unit bench (clamps at 0, 1, 7, 300
+    its limit and could wrap.                                                                                                  and random limits)
+S7  CLIPPING counted samples at the rails, which the INL engine's    Medium   Programmable clip levels and the overrange       ``hold_clipping``, skew-study overdriven
+    output never reaches.                                                     flags of ``tuser``.
+F1  A COMMIT or REVERT in a selection cycle could arm, and its word  High     A commit counts as armed through its selection   Parameter unit bench (where-requests-meet
+    was selected in the next cycle, outside the fence, so words in            cycle, so the command is refused with ARMED.     rows); ``commit_pending``
+    flight would read a replaced set.
+F2  At a tracking gain of 1/8 the loop averages about 2^20 words,    High     The study sets the reset gains from the margin   ``make skew-margin``,
+    not 2^26, and the spur target is at risk.                                 run at the default settings.                     ``make skew-acceptance``
+F3  Sensitivity products at slots j mod 8 alias unlocked tones at    Medium   The slot pair steps once per segment of N/8      Statistics unit bench against the model
+    multiples of fs/256 into Q_k by up to 3.8 times.                          words.
+F4  After bypass is cleared a block could start on bypassed words.   Medium   A bypassed word cannot be a primer and cuts a    ``bypass_mid_block``, statistics unit
+                                                                              block.                                           bench
+F5  A fixed relative LOCKED limit held broadband noise at short      Medium   LOCKED compares the rms spread of the means,     skew-study adapt cases at the default
+    blocks.                                                                   with the limit stated for the block length.      and 2^12-word blocks
+F6  The checks and the update law were not yet written.              Medium   Numerics sections Checks and Update law.         Update unit bench, every top-level test
+F7  A boundary pulse on a fenced candidate was lost.                 Low      Remembered like a pulse in a gap.                Correction unit bench (pulse on a fenced
+                                                                                                                               word)
+F8  The reset clip levels flagged two codes at the bottom and one    Low      CLIP_LO 0x000F and CLIP_HI 0xFFF0.               ``registers``
+    at the top.
+F9  The delay for a bandwidth error was stated eight times too big.  Low      d of about -0.12 f.                              None (a statement of the reference)
+F10 A 64-bit statistic read as two words could tear.                 Low      A low-word read latches its high word.           Parameter and register unit bench
+F11 Alternating valid words gave a DISCARDED result every few        Low      A block cut before its first word is dropped     Statistics unit bench (dropped blocks)
+    cycles.                                                                   without a result.
+F12 The band of the correction was not stated.                       Low      Stated as 0.4 fs in the interface reference.     None (a statement of the reference)
+R1  The lag-0 spread test meant to hold two equal tones at 0.1 and   High     LOCKED when the law's residual of some slot is   ``hold_locked_pair``, update unit bench
+    0.4 fs missed the phases that put the pattern into lag 1, and             beyond its parameter's range.
+    every delay was still driven to its clamp in one block.
+R2  A DC offset weakened the lag-0 spread test.                      Medium   The residual test does not depend on it.         Update unit bench
+R3  The package lacked the register of the spread test.              Low      The spread test and its register were dropped.   None needed
+=== ================================================================ ======== ================================================ ==========================================
+
+The review of the changed plan also listed fifteen rules that a model and an RTL could have read
+differently. Each is now settled in the interface reference: commands in a selection or arming
+cycle, a cut cause in the last word's cycle, the next primer after a cut or an abandoned update,
+stopping adaptation during an update, the cycle that judges a pending write, when the settings of
+an update are sampled, a pulse on a fenced word, the statistics window after an abandoned update,
+when BLOCK_DONE and the counters count, the convergence count, words in flight at reset, the cycle a
+read samples, the BLOCK_LOG2 range check and the unmapped offsets.

@@ -284,7 +284,9 @@ LOW_ACTIVITY  The mean output power about the mean of all slots is below
               ``LIM_ACTIVITY`` (small amplitude or DC)
 LOCKED        The spread over the slots of the slot means, or of the slot means
               signed by word parity, exceeds ``LIM_LOCKED`` relative to the rms
-              output
+              output, or the residual that the update law finds for some slot is
+              beyond the range of its parameter, which no sub-ADC within the
+              ranges can cause
 ============= ====================================================================
 
 A block that passes all four is used. If the sensitivities measured in the block fail the test
@@ -308,9 +310,11 @@ Limits of blind estimation
 --------------------------
 
 The estimate relies on the input being statistically the same in every slot. Content whose second-
-order statistics are locked to the sub-ADC rate without any locked tone (two unlocked tones exactly
-a multiple of fs/16 apart) is not detected by LOCKED and biases the estimate. Gain and bandwidth
-cannot be told apart on narrowband input, which NARROWBAND holds.
+order statistics are locked to the sub-ADC rate without any locked tone, such as two unlocked tones
+whose difference or sum is a multiple of fs/16 (0.1 fs and 0.4 fs, for example), looks to the
+estimate exactly like a fixed mismatch. When such content is strong, the residuals it implies lie
+beyond the parameter ranges, and the residual test of LOCKED holds the block. Weaker content of this
+kind is not detected and biases the estimate. Gain and bandwidth cannot be told apart on narrowband input, which NARROWBAND holds.
 
 Host access
 ===========
@@ -342,8 +346,8 @@ pending write there changes nothing but is otherwise judged as any pending write
 The statistics window holds the statistics of the last whole block, frozen at its end. Each
 statistic is a signed 64-bit value in two words, low word first, sign-extended. A read of a low word
 also latches its high word, and a read of a high word returns the value latched by the last read of
-a low word, so a statistic read low word first is never torn. ``COMMIT_INDEX_LO`` and
-``COMMIT_INDEX_HI`` work the same way. Offsets from 0x2D0 up are unmapped.
+any low word of the window, so a statistic read low word first is never torn. ``COMMIT_INDEX_LO``
+and ``COMMIT_INDEX_HI`` work the same way with a latch of their own. Offsets from 0x2D0 up are unmapped.
 
 ============== ==============================================================
 Offset         Statistic (s the slot, k the sensitivity kind)
@@ -406,7 +410,7 @@ Offset  Name               Access Reset        Fields
 0x038   CLAMP_DELAY        RW     0x7FFF       [15:0] largest magnitude of a delay
 0x03C   CLAMP_BW           RW     0x7FFF       [15:0] largest magnitude of a bandwidth
 0x040   CMD                W      0            [0] COMMIT, [1] REVERT, [2] CANCEL, reads 0
-0x044   STATUS             RO     0            [0] ADAPTING, [1] ARMED, [2] UPDATE_BUSY,
+0x044   STATUS             RO     0x20         [0] ADAPTING, [1] ARMED, [2] UPDATE_BUSY,
                                                [3] CONVERGED, [4] CLAMPED (sticky),
                                                [5] ACQUISITION, [10:8] LAST_CODE,
                                                [13:12] CMD_CODE
