@@ -16,6 +16,11 @@ module ost_skew_update_tb;
     int kind,
     int index
   );
+  import "DPI-C" function void model_set_stat(
+    int kind,
+    int index,
+    longint value
+  );
   import "DPI-C" function void model_random_stats(
     int block_log2,
     int power,
@@ -476,6 +481,29 @@ module ost_skew_update_tb;
     default_settings();
   endtask
 
+  // Two silent neighbours give a lag-1 divisor of zero, whose quotient the numerics fix at 0. With
+  // no lag-1 correlation anywhere (a tone at fs/4) the delay residual is then zero, and the raised
+  // narrowband limit keeps the gain residual of the silent slots out, so the block reaches the new
+  // set only if that quotient is 0.
+  task automatic zero_divisor_blocks();
+    for (int block_index = 0; block_index < 8; block_index++) begin
+      default_settings();
+      lim_narrow = 16'hFFFF;
+      apply_settings();
+      model_random_stats(BLOCK_LOG2_MIN, 4000, 500, 0, 0);
+      for (int slot = SLOTS / 2 - 1; slot <= SLOTS / 2; slot++) begin
+        model_set_stat(0, slot, 0);
+        model_set_stat(3, slot, 0);
+        model_set_stat(4, slot, 0);
+      end
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        model_set_stat(1, slot, 0);
+      end
+      run_block(BLOCK_LOG2_MIN, CAUSE_NONE, 0);
+    end
+    default_settings();
+  endtask
+
   task automatic schedule_blocks();
     acq_blocks = 3;
     conv_blocks = 2;
@@ -583,6 +611,7 @@ module ost_skew_update_tb;
     random_blocks(BLOCKS);
     abandon_blocks();
     clamp_blocks();
+    zero_divisor_blocks();
     schedule_blocks();
 
     $display("update bench: %0d results, %0d loads, codes %p", results_seen, loads_seen,
