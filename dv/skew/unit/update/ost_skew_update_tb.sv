@@ -43,6 +43,11 @@ module ost_skew_update_tb;
     int above,
     int block_log2
   );
+  import "DPI-C" function int model_locked_tone_stats(
+    int seed,
+    int above,
+    int block_log2
+  );
   import "DPI-C" function void model_set_live(
     int kind,
     int slot,
@@ -67,6 +72,8 @@ module ost_skew_update_tb;
     int clamp_bw
   );
   import "DPI-C" function int model_run(int block_log2);
+  import "DPI-C" function longint model_lag0_peak();
+  import "DPI-C" function int model_narrow();
   import "DPI-C" function void model_take();
   import "DPI-C" function int model_next(
     int kind,
@@ -481,10 +488,9 @@ module ost_skew_update_tb;
     default_settings();
   endtask
 
-  // Two silent neighbours give a lag-1 divisor of zero, whose quotient the numerics fix at 0. With
-  // no lag-1 correlation anywhere (a tone at fs/4) the delay residual is then zero, and the raised
-  // narrowband limit keeps the gain residual of the silent slots out, so the block reaches the new
-  // set only if that quotient is 0.
+  // Two silent neighbours give a lag-1 divisor of zero, whose quotient the numerics fix at 0. Their
+  // lag-0 errors are near -1, so the lag-0 bound holds every such block as LOCKED whatever the
+  // quotient, and these blocks only show that the zero divisor does not stall the update.
   task automatic zero_divisor_blocks();
     for (int block_index = 0; block_index < 8; block_index++) begin
       default_settings();
@@ -498,6 +504,10 @@ module ost_skew_update_tb;
       end
       for (int slot = 0; slot < SLOTS; slot++) begin
         model_set_stat(1, slot, 0);
+      end
+      if (model_run(BLOCK_LOG2_MIN) != CODE_LOCKED) begin
+        $error("silent neighbours not held as LOCKED");
+        errors++;
       end
       run_block(BLOCK_LOG2_MIN, CAUSE_NONE, 0);
     end
@@ -560,25 +570,60 @@ module ost_skew_update_tb;
       $error("two tones at 0.1 and 0.4 fs never held as LOCKED");
       errors++;
     end
+
+    // At a phase sum of 0 the pattern lies in lag 0 and only the lag-0 bound holds the block.
+    for (int repeat_index = 0; repeat_index < 2; repeat_index++) begin
+      int code;
+      model_two_tone_stats(seed + 8 + repeat_index, BLOCK_LOG2_MIN, 0);
+      code = model_run(BLOCK_LOG2_MIN);
+      if (code != CODE_LOCKED || model_narrow() == 0 || model_lag0_peak() <= (64'sd1 << 21)) begin
+        $error("two tones at phase sum 0: model code %0d, narrow %0d, lag-0 peak %0d", code,
+               model_narrow(), model_lag0_peak());
+        errors++;
+      end
+      run_block(BLOCK_LOG2_MIN, CAUSE_NONE, 0);
+    end
   endtask
 
-  // each residual kind just below its limit and just past it
+  // each bound of the residual test just below its limit and just past it, the lag-0 error on
+  // NARROWBAND blocks
   task automatic limit_blocks();
     for (int kind = 0; kind < 3; kind++) begin
       for (int above = 0; above < 2; above++) begin
         int block_log2;
         int found;
         int code;
+        lim_narrow = (kind == 2) ? 16'hFFFF : LIM_NARROW_RESET;
+        apply_settings();
         block_log2 = BLOCK_LOG2_MIN + $urandom_range(2);
         found = model_limit_stats(kind, above, block_log2);
         code = model_run(block_log2);
-        if (found != kind || (above != 0) != (code == CODE_LOCKED)) begin
-          $error("residual kind %0d above %0d: limit of kind %0d met, model code %0d", kind, above,
-                 found, code);
+        if (found != kind || (above != 0) != (code == CODE_LOCKED)
+            || (kind == 2 && above == 0 && code != CODE_NARROWBAND)) begin
+          $error("residual bound %0d above %0d: limit of bound %0d met, model code %0d", kind,
+                 above, found, code);
           errors++;
         end
         run_block(block_log2, CAUSE_NONE, 0);
       end
+    end
+    default_settings();
+  endtask
+
+  // a tone locked at fs/SLOTS just below and just past the spread limit of LOCKED
+  task automatic locked_tone_blocks(int seed);
+    for (int above = 0; above < 2; above++) begin
+      int code;
+      if (model_locked_tone_stats(seed, above, BLOCK_LOG2_MIN) == 0) begin
+        $error("locked tone: spread limit not met");
+        errors++;
+      end
+      code = model_run(BLOCK_LOG2_MIN);
+      if ((above != 0) && code != CODE_LOCKED) begin
+        $error("locked tone past the spread limit: model code %0d", code);
+        errors++;
+      end
+      run_block(BLOCK_LOG2_MIN, CAUSE_NONE, 0);
     end
   endtask
 
@@ -608,6 +653,7 @@ module ost_skew_update_tb;
     plant_blocks(seed);
     two_tone_blocks(seed);
     limit_blocks();
+    locked_tone_blocks(seed);
     random_blocks(BLOCKS);
     abandon_blocks();
     clamp_blocks();

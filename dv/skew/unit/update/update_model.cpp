@@ -1,5 +1,6 @@
 // reference side of the update bench: block statistics, the live set and update() of the model
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <cstdint>
 #include <random>
@@ -224,11 +225,12 @@ void model_two_tone_stats(int seed, int block_log2, int phase_step) {
   measure(plant, block_log2);
 }
 
-// Statistics that put one residual kind (0 gain, 1 delay, 2 bandwidth) just below its limit, or
-// with above set just past it. A smooth block is built from fixed relative sensitivities, then
-// one statistic of one slot is moved by bisection to the last value that the update still uses:
-// lag 0 for the gain (the lag products following the two slots' own powers), lag 1 for the delay
-// and lag 2 for the bandwidth. Returns the kind whose limit was met, or -1 if none was.
+// Statistics that put one bound of the residual test (0 gain, 1 delay, 2 lag-0 error) just below
+// its limit, or with above set just past it. A smooth block is built from fixed relative
+// sensitivities, then one statistic of one slot is moved by bisection to the last value that the
+// update still uses: lag 0 for the gain and the lag-0 error (the lag products following the two
+// slots' own powers) and lag 1 for the delay. The lag-0 error is met first only on a NARROWBAND
+// block, whose gain residual is 0. Returns the bound that was met, or -1 if none was.
 int model_limit_stats(int kind, int above, int block_log2) {
   using namespace ost_skew;
   const int slots = bench.config.slots;
@@ -255,7 +257,7 @@ int model_limit_stats(int kind, int above, int block_log2) {
     BlockStats& s = bench.stats;
     s = BlockStats{};
     std::vector<int64_t> lag0 = power;
-    if (kind == 0) lag0[target] += shift;
+    if (kind != 1) lag0[target] += shift;
     int64_t total = 0;
     for (int slot = 0; slot < slots; ++slot) {
       const int64_t own1 = (lag0[slot] + lag0[(slot + slots - 1) % slots]) / 2;
@@ -268,7 +270,6 @@ int model_limit_stats(int kind, int above, int block_log2) {
       total += lag0[slot];
     }
     if (kind == 1) s.lag[1][target] += shift;
-    if (kind == 2) s.lag[2][target] += shift;
     const int64_t mean = total / slots;
     for (int k = 0; k < kSensKinds; ++k) s.sens[k] = mean / 65536 * relative[k] * scale[k];
     s.clip = 0;
@@ -297,16 +298,18 @@ int model_limit_stats(int kind, int above, int block_log2) {
     }
   }
 
-  // the kind nearest its limit on the side still used
+  // the bound nearest its limit on the side still used
   used(below);
-  const int64_t limit[kKinds] = {int64_t{1} << 19, int64_t{1} << 21, int64_t{1} << 22};
+  const UpdateTrace& trace = bench.result.trace;
+  const int64_t limit[3] = {int64_t{1} << 19, int64_t{1} << 21, int64_t{1} << 21};
+  const std::array<int64_t, kMaxSlots>* bounded[3] = {&trace.residual[0], &trace.residual[1],
+                                                      &trace.error[0]};
   int nearest = -1;
   double nearest_ratio = 0.0;
-  for (int k = 0; k < kKinds; ++k) {
+  for (int k = 0; k < 3; ++k) {
+    const auto& values = *bounded[k];
     int64_t peak = 0;
-    for (int s = 0; s < slots; ++s) {
-      peak = std::max<int64_t>(peak, std::llabs(bench.result.trace.residual[k][s]));
-    }
+    for (int s = 0; s < slots; ++s) peak = std::max<int64_t>(peak, std::llabs(values[s]));
     const double ratio = static_cast<double>(peak) / static_cast<double>(limit[k]);
     if (ratio > nearest_ratio) {
       nearest = k;
@@ -315,6 +318,60 @@ int model_limit_stats(int kind, int above, int block_log2) {
   }
   if (above) build(beyond);
   return nearest_ratio > 0.999 ? nearest : -1;
+}
+
+// Statistics of the acceptance multitone with a tone locked at fs/SLOTS on a matched plant, its
+// amplitude bisected to where the spread test of LOCKED changes. With above set the block is just
+// past the limit, otherwise just below it. Returns 1 when the limit was met.
+int model_locked_tone_stats(int seed, int above, int block_log2) {
+  using namespace ost_skew;
+  const int slots = bench.config.slots;
+  auto build = [&](double amplitude) {
+    Random random(static_cast<uint64_t>(seed) * 7919 + 5);
+    Plant plant(slots);
+    plant.seed(static_cast<uint64_t>(seed));
+    for (int s = 0; s < slots; ++s) {
+      Lane lane;
+      lane.bandwidth_ghz = kNominalBandwidthGhz;
+      plant.set_lane(s, lane);
+    }
+    plant.set_noise(0.5);
+    std::vector<Tone> tones =
+        make_multitone(0.02, 0.4, dbfs_amplitude(-12.0) / std::sqrt(2.0), 32, random);
+    tones.push_back({1.0 / slots, amplitude, 0.4});
+    plant.set_tones(tones);
+    plant.restart(static_cast<uint64_t>(random.next() & 0xFFFF));
+    measure(plant, block_log2);
+  };
+  auto spread_locked = [&](double amplitude) {
+    build(amplitude);
+    model_run(block_log2);
+    const UpdateTrace& trace = bench.result.trace;
+    int slot_bits = 0;
+    while ((1 << slot_bits) < slots) ++slot_bits;
+    const int shift = block_log2 + slot_bits - 12;
+    return (static_cast<__int128>(trace.spread_sum) << shift) > trace.lock_bound ||
+           (static_cast<__int128>(trace.spread_parity) << shift) > trace.lock_bound;
+  };
+
+  double below = 0.0;
+  double beyond = 1.0;
+  if (spread_locked(below)) return 0;
+  while (!spread_locked(beyond)) {
+    below = beyond;
+    beyond *= 2.0;
+    if (beyond > 4096.0) return 0;
+  }
+  for (int step = 0; step < 40; ++step) {
+    const double middle = 0.5 * (below + beyond);
+    if (spread_locked(middle)) {
+      beyond = middle;
+    } else {
+      below = middle;
+    }
+  }
+  build(above ? beyond : below);
+  return beyond - below < 1e-6 * beyond ? 1 : 0;
 }
 
 void model_set_live(int kind, int slot, int value) {
@@ -354,6 +411,17 @@ void model_take() {
   bench.state = bench.proposed;
   bench.live = bench.result.next;
 }
+
+// largest abs(e_0(s)) of the last run, 0 when it stopped before the slot errors
+long long model_lag0_peak() {
+  int64_t peak = 0;
+  for (int s = 0; s < bench.config.slots; ++s) {
+    peak = std::max<int64_t>(peak, std::llabs(bench.result.trace.error[0][s]));
+  }
+  return peak;
+}
+
+int model_narrow() { return bench.result.trace.narrow; }
 
 int model_next(int kind, int slot) { return bench.result.next.kind(kind)[slot]; }
 
