@@ -31,7 +31,7 @@ There is one clock, ``clk``, nominally 575 MHz, and the APB port runs on it.
 ``rst_n`` is a synchronous, active-low reset of the whole block. It returns every parameter of the
 live, pending and previous sets to zero (the identity), the generation to 0, the word index to 0,
 every register to its reset value (so adaptation is stopped and correction is on), every counter and
-status bit to zero, and ends any block, update and commit. While ``rst_n`` is low ``m_axis_tvalid``
+status bit to zero (``STATUS`` reads 0x20, ACQUISITION alone high), and ends any block, update and commit. While ``rst_n`` is low ``m_axis_tvalid``
 is low, no input word is taken, ``pready`` and ``pslverr`` are low and no APB access is taken. Words
 presented in the 12 cycles before ``rst_n`` falls never leave the block. The first word presented in
 the cycle after ``rst_n`` rises is taken and treated as the first word after a gap. An APB access whose setup phase is in the first cycle after ``rst_n`` rises, or that was held
@@ -285,8 +285,9 @@ LOW_ACTIVITY  The mean output power about the mean of all slots is below
 LOCKED        The spread over the slots of the slot means, or of the slot means
               signed by word parity, exceeds ``LIM_LOCKED`` relative to the rms
               output, or the residual that the update law finds for some slot is
-              beyond the range of its parameter, which no sub-ADC within the
-              ranges can cause
+              beyond the range of its parameter, or the lag-0 power of a slot is
+              further than 1/8 from the mean, which no sub-ADC within the ranges
+              can cause
 ============= ====================================================================
 
 A block that passes all four is used. If the sensitivities measured in the block fail the test
@@ -397,15 +398,15 @@ Offset  Name               Access Reset        Fields
                                                [8] POLICY (0 immediate, 1 boundary)
 0x008   BOUNDARY_TIMEOUT   RW     0            [31:0] cycles, 0 disables
 0x00C   BLOCK_LOG2         RW     16           [4:0] 12 to 24, other values refused
-0x010   LOOP_GAIN          RW     0x2080       [7:0] MU_ACQ, [15:8] MU_TRACK, units of 1/256
+0x010   LOOP_GAIN          RW     0x0280       [7:0] MU_ACQ, [15:8] MU_TRACK, units of 1/256
 0x014   ACQ_BLOCKS         RW     64           [15:0] used blocks at the acquisition gain
 0x018   CLIP_LEVELS        RW     0xFFF0000F   [15:0] CLIP_LO, [31:16] CLIP_HI, 12.4
 0x01C   OVR_CTRL           RW     0            [7:0] POSITION, [8] ENABLE
 0x020   LIM_CLIP           RW     0x0010       [15:0] clip fraction, units of 2^-16
 0x024   LIM_ACTIVITY       RW     256          [31:0] mean power, LSB squared
-0x028   LIM_LOCKED         RW     0x0400       [15:0] locked-content statistic
-0x02C   LIM_NARROW         RW     0x1000       [15:0] sensitivity test
-0x030   LIM_CONVERGED      RW     0x00080010   [15:0] LIMIT, [23:16] BLOCKS
+0x028   LIM_LOCKED         RW     0x0300       [15:0] locked-content statistic
+0x02C   LIM_NARROW         RW     0x0100       [15:0] sensitivity test
+0x030   LIM_CONVERGED      RW     0x00080100   [15:0] LIMIT, [23:16] BLOCKS
 0x034   CLAMP_GAIN         RW     0x7FFF       [15:0] largest magnitude of a gain
 0x038   CLAMP_DELAY        RW     0x7FFF       [15:0] largest magnitude of a delay
 0x03C   CLAMP_BW           RW     0x7FFF       [15:0] largest magnitude of a bandwidth

@@ -142,15 +142,15 @@ package ost_skew_pkg;
 
   // reset values of the settings
   localparam logic [7:0] MU_ACQ_RESET = 8'd128;
-  localparam logic [7:0] MU_TRACK_RESET = 8'd32;
+  localparam logic [7:0] MU_TRACK_RESET = 8'd2;
   localparam logic [15:0] ACQ_BLOCKS_RESET = 16'd64;
   localparam logic [15:0] CLIP_LO_RESET = 16'h000F;
   localparam logic [15:0] CLIP_HI_RESET = 16'hFFF0;
   localparam logic [15:0] LIM_CLIP_RESET = 16'h0010;
   localparam logic [31:0] LIM_ACTIVITY_RESET = 32'd256;
-  localparam logic [15:0] LIM_LOCKED_RESET = 16'h0400;
-  localparam logic [15:0] LIM_NARROW_RESET = 16'h1000;
-  localparam logic [15:0] LIM_CONVERGED_RESET = 16'd16;
+  localparam logic [15:0] LIM_LOCKED_RESET = 16'h0300;
+  localparam logic [15:0] LIM_NARROW_RESET = 16'h0100;
+  localparam logic [15:0] LIM_CONVERGED_RESET = 16'd256;
   localparam logic [7:0] CONV_BLOCKS_RESET = 8'd8;
   localparam logic [15:0] CLAMP_GAIN_RESET = 16'h7FFF;
   localparam logic [15:0] CLAMP_DELAY_RESET = 16'h7FFF;
