@@ -1,0 +1,1 @@
+dv/skew/chain/ost_chain_tb.sv
