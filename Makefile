@@ -15,7 +15,13 @@ RTL_LIST ?= rtl/ost.f
 MACRO_LIST := dv/macros/macros.f
 CHECKER_FILES := $(filter-out $(shell cat $(RTL_LIST)),$(sort $(wildcard rtl/checkers/ost_*_checker.sv)))
 SMALL_PARAMS := LANES=4 CODE_W=6
-LINT_BUILDS := verilator-production verilator-small slang-production slang-small
+LINT_BUILDS := verilator-production verilator-small slang-production slang-small \
+  verilator-skew verilator-skew-small slang-skew slang-skew-small
+
+# the skew calibrator, a block of its own
+SKEW_LIST := rtl/ost_skew.f
+SKEW_CHECKER_FILES := $(sort $(wildcard rtl/skew/checkers/ost_skew_*_checker.sv))
+SKEW_SMALL_PARAMS := SLOTS=4 HALF_TAPS=2
 
 # platform
 LIB_DIR := $(PLATFORM_DIR)/lib/NLDM
@@ -28,23 +34,35 @@ SYNTH_LEFS = $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef \
 SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_SDC = $(SDC_FILE)
 
-# tests
+# tests, of both blocks unless TEST_BLOCKS names one
+TEST_BLOCKS ?= ost skew
 TEST_LIST := dv/tests/list.txt
-KNOWN_FAILURES := dv/tests/known_failures.txt
+SKEW_TEST_LIST := dv/skew/tests/list.txt
+KNOWN_FAILURES := dv/tests/known_failures.txt dv/skew/tests/known_failures.txt
 UNIT_SEED ?= 1
 UNIT_BENCHES := $(sort $(patsubst dv/unit/%/,%,$(dir $(wildcard dv/unit/*/*.f dv/unit/*/unit.mk))))
-TOP_TESTS := $(shell [ -f $(TEST_LIST) ] && sed -e 's/\#.*//' $(TEST_LIST) | awk 'NF {print $$1}')
-ALL_TESTS := $(addprefix unit-,$(UNIT_BENCHES)) $(TOP_TESTS)
+SKEW_UNIT_BENCHES := $(sort $(patsubst dv/skew/unit/%/,%,$(dir $(wildcard dv/skew/unit/*/*.f))))
+list_names = $(shell [ -f $(1) ] && sed -e 's/\#.*//' $(1) | awk 'NF {print $$1}')
+TOP_TESTS := $(call list_names,$(TEST_LIST))
+SKEW_TOP_TESTS := $(call list_names,$(SKEW_TEST_LIST))
+OST_TESTS := $(addprefix unit-,$(UNIT_BENCHES)) $(TOP_TESTS)
+# the chained test of both blocks counts with the skew calibrator's
+SKEW_TESTS := $(addprefix skew-unit-,$(SKEW_UNIT_BENCHES)) $(addprefix skew-test-,$(SKEW_TOP_TESTS)) \
+  skew-test-chain
+ALL_TESTS := $(if $(filter ost,$(TEST_BLOCKS)),$(OST_TESTS)) $(if $(filter skew,$(TEST_BLOCKS)),$(SKEW_TESTS))
 
 -include dv/dv.mk
 -include dv/absolute.mk
+-include dv/skew/skew.mk
+-include dv/skew/numerics.mk
+-include dv/skew/chain/chain.mk
 include dv/formal/formal.mk
 -include $(wildcard dv/unit/*/unit.mk)
 include syn/syn.mk
 include dv/coverage/coverage.mk
 include dv/mutants/mutants.mk
 
-.PHONY: all tools lint $(addprefix lint-,$(LINT_BUILDS)) test one elab synth reset-check clean FORCE
+.PHONY: all tools lint $(addprefix lint-,$(LINT_BUILDS)) test one elab elab-ost elab-skew synth synth-skew reset-check clean FORCE
 
 all: lint test elab
 
@@ -76,20 +94,55 @@ lint-slang-production:
 lint-slang-small:
 	$(SLANG_LINT) $(addprefix -G ,$(SMALL_PARAMS)) $(LINT_SOURCES)
 
+SKEW_LINT_SOURCES = -f $(SKEW_LIST) $(SKEW_CHECKER_FILES)
+
+lint-verilator-skew:
+	verilator --lint-only -Wall --top-module ost_skew_top rtl/skew/ost_skew_lint.vlt $(SKEW_LINT_SOURCES)
+
+lint-verilator-skew-small:
+	verilator --lint-only -Wall --top-module ost_skew_top $(addprefix -G,$(SKEW_SMALL_PARAMS)) \
+	  rtl/skew/ost_skew_lint.vlt $(SKEW_LINT_SOURCES)
+
+lint-slang-skew:
+	slang --top ost_skew_top --error-limit 0 -q $(SKEW_LINT_SOURCES)
+
+lint-slang-skew-small:
+	slang --top ost_skew_top --error-limit 0 -q $(addprefix -G ,$(SKEW_SMALL_PARAMS)) $(SKEW_LINT_SOURCES)
+
 # elaboration by synthesis, macros as black boxes from their Liberty views
 $(BUILD)/elab/macros.v: $(ADDITIONAL_LIBS) scripts/liberty_stub
 	mkdir -p $(@D)
 	scripts/liberty_stub $(ADDITIONAL_LIBS) > $@
 
-elab: $(BUILD)/elab/macros.v
+elab:
+	@$(MAKE) --no-print-directory -k elab-ost elab-skew
+
+elab-ost: $(BUILD)/elab/macros.v
 	$(call elab_run,$(RTL_LIST),ost_top,$(BUILD)/elab)
 	@echo "elab: ost_top passed, findings in $(BUILD)/elab/"
+
+# the skew calibrator has no macros, so its stub file stays empty
+elab-skew:
+	mkdir -p $(BUILD)/elab-skew
+	: > $(BUILD)/elab-skew/macros.v
+	$(call elab_run,$(SKEW_LIST),ost_skew_top,$(BUILD)/elab-skew)
+	@echo "elab: ost_skew_top passed, findings in $(BUILD)/elab-skew/"
 
 # full-size synthesis at the slow corner
 synth:
 	mkdir -p $(BUILD)/synth
 	$(call synth_run,$(RTL_LIST),ost_top,$(BUILD)/synth)
 	@echo "synth: reports in $(BUILD)/synth/"
+
+# the skew calibrator at full size, at the slow corner; it has no macros
+synth-skew: SYNTH_SDC = syn/ost_skew_top.sdc
+synth-skew: SYNTH_LIBS = $(SLOW_CELL_LIBS)
+synth-skew: SYNTH_LEFS = $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef \
+  $(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef
+synth-skew:
+	mkdir -p $(BUILD)/synth-skew
+	$(call synth_run,$(SKEW_LIST),ost_skew_top,$(BUILD)/synth-skew)
+	@echo "synth-skew: reports in $(BUILD)/synth-skew/"
 
 # register bits of the netlist that are still unknown after reset, from unknown inputs
 reset-check:
@@ -106,9 +159,17 @@ unit_list = $(or $(wildcard dv/unit/$(1)/files.f),$(wildcard dv/unit/$(1)/*.f))
 unit-%: FORCE
 	$(call sim_run,$(BUILD)/unit/$*,$(call unit_list,$*),$(wildcard dv/unit/$*/*.cpp),$(shell scripts/bench_top $(call unit_list,$*)),$(UNIT_SEED),,ost_$*)
 
+# skew calibrator unit benches: dv/skew/unit/NAME/files.f with the C++ files beside it and the
+# bit-exact arithmetic model, the unit ost_skew_NAME starting in a random two-state
+skew_unit_list = $(or $(wildcard dv/skew/unit/$(1)/files.f),$(wildcard dv/skew/unit/$(1)/*.f))
+SKEW_UNIT_CPP := dv/skew/model/ost_skew_arith.cpp dv/skew/model/ost_skew_plant.cpp
+
+skew-unit-%: FORCE
+	$(call sim_run,$(BUILD)/skew-unit/$*,$(call skew_unit_list,$*),$(wildcard dv/skew/unit/$*/*.cpp) $(SKEW_UNIT_CPP),$(shell scripts/bench_top $(call skew_unit_list,$*)),$(UNIT_SEED),,ost_skew_$*)
+
 one:
 	@[ -n "$(TEST)" ] || { echo "usage: make one TEST=name"; exit 2; }
-	$(MAKE) --no-print-directory $(if $(filter unit-%,$(TEST)),$(TEST),test-$(TEST))
+	$(MAKE) --no-print-directory $(if $(filter unit-% skew-%,$(TEST)),$(TEST),test-$(TEST))
 
 $(BUILD)/test/%/status: FORCE
 	@mkdir -p $(@D)
@@ -120,7 +181,8 @@ $(BUILD)/test/%/status: FORCE
 test:
 	@rm -rf $(BUILD)/test
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(foreach name,$(ALL_TESTS),$(BUILD)/test/$(name)/status)
-	@scripts/test_summary $(BUILD)/test $(KNOWN_FAILURES) $(ALL_TESTS)
+	@cat $(wildcard $(KNOWN_FAILURES)) > $(BUILD)/test/known_failures.txt
+	@scripts/test_summary $(BUILD)/test $(BUILD)/test/known_failures.txt $(ALL_TESTS)
 
 clean:
 	rm -rf $(BUILD)
