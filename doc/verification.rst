@@ -917,3 +917,38 @@ Outside the continuous-integration run
 The full-length acceptance runs (``make absolute-acceptance``, ``make absolute-acceptance-gated``,
 ``make spurs-acceptance`` and ``make spurs-margin``) and the layout sign-off (``make pnr``) take from
 minutes to an hour each and run outside the continuous-integration run.
+
+Skew calibrator
+===============
+
+The skew calibrator is verified the same way, against a transaction-level model of its top
+(``dv/skew/model/ost_skew_model.cpp``) written from its interface reference and numerics without
+reference to the RTL. The model takes the bit-exact arithmetic of the correction, the statistics,
+the checks and the update law from ``dv/skew/model/ost_skew_arith.cpp``, which the numerics study
+also runs, and the plant from ``ost_skew_plant.cpp``. The testbench (``dv/skew/tb/``) checks every
+output word, ``tuser`` included, every register and window read, and the latency of every word.
+
+================================= ================================================================
+Target                            What it ran, and what it did not
+================================= ================================================================
+``make test`` (``skew-unit-*``)   Unit benches of the correction path, the statistics, the update
+                                  and the parameter sets with the registers, each against the
+                                  arithmetic model or a bench model written from the interface
+                                  reference, from a random two-state start
+``make test`` (``skew-test-*``)   The top-level list ``dv/skew/tests/list.txt`` at production size
+                                  and, for nine runs, at 4 slots and 5 taps, and the chained test
+                                  behind the INL engine. Blocks and runs are shortened, and each
+                                  test says by how much. The 2^24-word block is started and cut.
+``make mutants``                  The 30 rows of ``dv/skew/mutants/mutants.tsv`` against the unit
+                                  benches, with row 19 waived in ``dv/skew/mutants/waived.txt``
+``make skew-study``               The closed-loop cases of *Ostrich-CAL skew calibrator numerics*
+                                  on the model alone, without gaps
+``make skew-margin``              Random acceptance plants on the model for 2^26 words each, with
+                                  the spurs measured by ``dv/skew/scripts/skew_spurs.py``
+``make skew-acceptance``          The acceptance on the RTL for one plant (seed 1), every word
+                                  against the model, then the same spur measurement
+``make skew-vtest-NAME``          One top-level test built in Verilator, at production size
+================================= ================================================================
+
+Line and branch coverage, formal proofs, layout, equivalence and the gate-level run have not been
+run for the skew calibrator.
