@@ -35,7 +35,7 @@ module ost_skew_fir_filter #(
   localparam int unsigned D_FAN = 2;
   localparam int unsigned D_FIRST = (HALF_TAPS + D_FAN - 1) / D_FAN;
   localparam int unsigned D_SECOND = (D_FIRST + D_FAN - 1) / D_FAN;
-  localparam int unsigned E_TAP_FAN = 4;
+  localparam int unsigned E_TAP_FAN = 3;
   localparam int unsigned E_FAN = 2;
   localparam int unsigned E_FIRST = (TAPS + E_TAP_FAN - 1) / E_TAP_FAN;
   localparam int unsigned E_SECOND = (E_FIRST + E_FAN - 1) / E_FAN;
