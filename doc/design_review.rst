@@ -198,7 +198,7 @@ was reviewed once more (R1 to R3). The skew-study cases named below run on the b
 #   Failing case                                                     Severity Fix                                              Covered by
 === ================================================================ ======== ================================================ ==========================================
 S1  The bandwidth filter followed only the even part of a one-pole   High     E follows u^2/(1 + j u), so a one-pole mismatch  skew-study pattern_bw_1 to pattern_bw_8;
-    mismatch. With bandwidth mismatch alone the loop settled with             is exactly a D term plus an E term.              ``make skew-margin``
+    mismatch. With bandwidth mismatch alone the loop settled with             is exactly a D term plus an E term.              ``bandwidth_mismatch``, ``make skew-margin``
     b off by 0.16 and the 0.35 fs spur rose from -55 to -47.5 dBc.
 S2  The signs of the gain and bandwidth sensitivities depend on the  High     Sensitivities measured in each block from the    skew-study adapt_flat05_45,
     input spectrum, so a fixed law diverged on other inputs.                  products with D and E, and the bandwidth solved  adapt_flat10_40, adapt_two_tones and the
@@ -213,6 +213,7 @@ S5  Gaps could not be filtered as one stream at a fixed latency.     Medium   Wi
                                                                               product crosses a gap, and the block is cut.     ``hold_discarded``, correction unit bench
 S6  Clamping before removing the mean pushed a clamped value past    Medium   Mean removed from the step, clamp last.          Update unit bench (clamps at 0, 1, 7, 300
     its limit and could wrap.                                                                                                  and random limits)
+                                                                                                                               ``clamp_limits``
 S7  CLIPPING counted samples at the rails, which the INL engine's    Medium   Programmable clip levels and the overrange       ``hold_clipping``, skew-study overdriven
     output never reaches.                                                     flags of ``tuser``.
 F1  A COMMIT or REVERT in a selection cycle could arm, and its word  High     A commit counts as armed through its selection   Parameter unit bench (where-requests-meet
