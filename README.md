@@ -216,8 +216,11 @@ The continuous-integration run is `.ci/run`, which installs what it needs and ca
 make lint elab test coverage formal mutants
 ```
 
-each run even when an earlier one fails. The run on this release took 43 minutes of wall clock on
-eight shared cores and 141 minutes of CPU time, so about 75 minutes are expected on two cores.
+each run even when an earlier one fails. The run on release 1.0 of the INL engine took 43 minutes of
+wall clock on eight shared cores and 141 minutes of CPU time, so about 75 minutes are expected on two
+cores. With the skew calibrator added, lint, elab and test of a run on a fresh clone with an empty
+HOME passed within 17 minutes (155 tests, 36 of them the skew calibrator's); the whole run with both
+blocks has not been timed. The skew calibrator adds about 8 CPU minutes of tests and 5 of mutants.
 
 | Target | What it does |
 |---|---|
