@@ -94,7 +94,7 @@ module ost_skew_fir_filter #(
     keep_q <= {keep_q[LEVELS-2:0], keep};
   end
 
-  // level 0, D pre-subtract and E taps in fours
+  // level 0, D pre-subtract and E taps in threes
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       for (int k = 1; k <= HALF_TAPS; k++) begin
