@@ -36,6 +36,11 @@ module ost_skew_stats #(
   localparam int unsigned LAG_STAGES = 2;
   // sensitivity stages after the decision: pick, product, pair
   localparam int unsigned SENS_STAGES = 3;
+  // accumulator parts, one cycle each
+  localparam int unsigned LAG_PARTS = 3;
+  localparam int unsigned SUM_PARTS = 2;
+  localparam int unsigned SENS_PARTS = 3;
+  localparam int unsigned CLIP_PARTS = 2;
 
   function automatic logic signed [STAT_W-1:0] output_operand(input logic [SAMPLE_W-1:0] sample);
     logic signed [SAMPLE_W:0] centred;
@@ -410,7 +415,7 @@ module ost_skew_stats #(
       ost_skew_stats_acc #(
           .IN_W (LAG_PRODUCT_W),
           .ACC_W(LAG_ACC_W),
-          .LOW_W(LAG_ACC_W / 2)
+          .PARTS(LAG_PARTS)
       ) u_lag (
           .clk  (clk),
           .rst_n(rst_n),
@@ -424,7 +429,7 @@ module ost_skew_stats #(
     ost_skew_stats_acc #(
         .IN_W (PARITY_W),
         .ACC_W(SUM_ACC_W),
-        .LOW_W(SUM_ACC_W / 2)
+        .PARTS(SUM_PARTS)
     ) u_sum (
         .clk  (clk),
         .rst_n(rst_n),
@@ -437,7 +442,7 @@ module ost_skew_stats #(
     ost_skew_stats_acc #(
         .IN_W (PARITY_W),
         .ACC_W(SUM_ACC_W),
-        .LOW_W(SUM_ACC_W / 2)
+        .PARTS(SUM_PARTS)
     ) u_parity (
         .clk  (clk),
         .rst_n(rst_n),
@@ -452,7 +457,7 @@ module ost_skew_stats #(
     ost_skew_stats_acc #(
         .IN_W (PAIR_W),
         .ACC_W(SENS_ACC_W),
-        .LOW_W(PAIR_W)
+        .PARTS(SENS_PARTS)
     ) u_sens (
         .clk  (clk),
         .rst_n(rst_n),
@@ -466,7 +471,7 @@ module ost_skew_stats #(
   ost_skew_stats_acc #(
       .IN_W (CLIPS_W + 1),
       .ACC_W(CLIP_COUNT_W),
-      .LOW_W(CLIP_COUNT_W / 2)
+      .PARTS(CLIP_PARTS)
   ) u_clip (
       .clk  (clk),
       .rst_n(rst_n),
@@ -476,7 +481,14 @@ module ost_skew_stats #(
       .total(clip_total)
   );
 
-  // snapshot of a whole block
+  // snapshot of a whole block, once the parts of every sum agree
+  localparam bit LATE_SUM = LAG_STAGES + LAG_PARTS > CAPTURE || LAG_STAGES + SUM_PARTS > CAPTURE
+      || LAG_STAGES + CLIP_PARTS > CAPTURE || SENS_STAGES + SENS_PARTS > CAPTURE;
+
+  if (LATE_SUM) begin : g_capture_check
+    $error("a sum settles after the snapshot");
+  end
+
   assign capture = last_q[CAPTURE-1];
 
   always_ff @(posedge clk) begin
