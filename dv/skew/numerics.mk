@@ -18,6 +18,17 @@ $(SKEW_STUDY): $(SKEW_MODEL_SOURCES) $(SKEW_MODEL_HEADERS)
 	@mkdir -p $(@D)
 	$(CXX) -std=c++17 -O3 -Wall -Wextra -o $@ $(SKEW_MODEL_SOURCES)
 
+# the band noise of the plant against its request
+SKEW_PLANT_CHECK := $(SKEW_NUMERICS_BUILD)/ost_skew_plant_check
+
+$(SKEW_PLANT_CHECK): dv/skew/model/ost_skew_plant_check.cpp dv/skew/model/ost_skew_plant.cpp \
+  dv/skew/model/ost_skew_plant.h
+	@mkdir -p $(@D)
+	$(CXX) -std=c++17 -O3 -Wall -Wextra -o $@ $(filter %.cpp,$^)
+
+skew-plant-check: $(SKEW_PLANT_CHECK)
+	$(SKEW_PLANT_CHECK)
+
 # the study lists its cases, one a line: a name, then the mode and its options
 skew-study: $(SKEW_STUDY)
 	rm -rf $(SKEW_NUMERICS_BUILD)/study
@@ -39,4 +50,4 @@ skew-margin: $(SKEW_STUDY)
 	      > $(SKEW_NUMERICS_BUILD)/margin/plant{}/loop.txt'
 	$(PYTHON) dv/skew/scripts/skew_spurs.py $(addprefix $(SKEW_NUMERICS_BUILD)/margin/plant,$(SKEW_PLANT_NUMBERS))
 
-.PHONY: skew-study skew-margin
+.PHONY: skew-plant-check skew-study skew-margin

@@ -13,6 +13,16 @@ constexpr int kGaussBits = 12;
 constexpr int kGaussPerDraw = 5;
 constexpr int kPhaseRefresh = 4096;
 
+// Band noise filter of 2 kNoiseHalf + 1 taps, designed on a grid of kNoiseGrid frequencies. Each
+// dot product keeps kNoisePartials interleaved sums over taps padded with zeros to kNoiseLength,
+// so that the compiler vectorizes it without -ffast-math.
+constexpr int kNoiseHalf = 80;
+constexpr int kNoiseTaps = 2 * kNoiseHalf + 1;
+constexpr int kNoiseGrid = 8192;
+constexpr int kNoisePartials = 8;
+constexpr int kNoiseLength = (kNoiseTaps + kNoisePartials - 1) / kNoisePartials * kNoisePartials;
+constexpr size_t kWhiteBlock = 1 << 16;
+
 double inverse_normal(double p) {
   double low = -10.0;
   double high = 10.0;
@@ -24,6 +34,42 @@ double inverse_normal(double p) {
       high = middle;
   }
   return 0.5 * (low + high);
+}
+
+// square root of the power spectrum, raised-cosine edges centred on low and high
+double band_amplitude(double f, double low, double high) {
+  if (f <= low - kNoiseEdge / 2 || f >= high + kNoiseEdge / 2) return 0.0;
+  double power = 1.0;
+  if (f < low + kNoiseEdge / 2)
+    power *= 0.5 - 0.5 * std::cos(M_PI * (f - low + kNoiseEdge / 2) / kNoiseEdge);
+  if (f > high - kNoiseEdge / 2)
+    power *= 0.5 + 0.5 * std::cos(M_PI * (f - high + kNoiseEdge / 2) / kNoiseEdge);
+  return std::sqrt(power);
+}
+
+// Impulse response of the band through a one-pole lane at offsets -kNoiseHalf to kNoiseHalf from
+// the lane's instant, Blackman-windowed, for white draws of unit variance. A bandwidth of 0 leaves
+// the band alone.
+std::vector<double> band_kernel(const std::vector<double>& frequency,
+                                const std::vector<double>& amplitude, double instant,
+                                double bandwidth_ghz) {
+  std::vector<double> kernel(kNoiseTaps, 0.0);
+  for (size_t i = 0; i < frequency.size(); ++i) {
+    const double f = frequency[i];
+    const double u = bandwidth_ghz > 0.0 ? f * kSampleRateGhz / bandwidth_ghz : 0.0;
+    std::complex<double> phasor = amplitude[i] / std::complex<double>(1.0, u) *
+                                  std::polar(1.0, 2.0 * M_PI * f * (instant - kNoiseHalf));
+    const std::complex<double> step = std::polar(1.0, 2.0 * M_PI * f);
+    for (int k = 0; k < kNoiseTaps; ++k) {
+      kernel[k] += phasor.real();
+      phasor *= step;
+    }
+  }
+  for (int k = 0; k < kNoiseTaps; ++k) {
+    const double x = M_PI * (k - kNoiseHalf) / (kNoiseHalf + 1);
+    kernel[k] *= 2.0 / kNoiseGrid * (0.42 + 0.5 * std::cos(x) + 0.08 * std::cos(2.0 * x));
+  }
+  return kernel;
 }
 
 double distance_to_multiple(double value, double step) {
@@ -86,20 +132,39 @@ std::vector<Tone> make_noise(double low, double high, double rms_lsb, int count,
 
 Plant::Plant(int slots) : slots_(slots), lanes_(slots) {
   gauss_table_.resize(1 << kGaussBits);
-  for (int i = 0; i < (1 << kGaussBits); ++i)
+  double square = 0.0;
+  for (int i = 0; i < (1 << kGaussBits); ++i) {
     gauss_table_[i] = static_cast<float>(inverse_normal((i + 0.5) / (1 << kGaussBits)));
+    square += double(gauss_table_[i]) * gauss_table_[i];
+  }
+  gauss_rms_ = std::sqrt(square / (1 << kGaussBits));
+  seed(1);
 }
 
-void Plant::seed(uint64_t seed) { random_ = Random(seed); }
+// the band noise has a stream of its own, seeded through a hash so that it does not run into the
+// lane noise
+void Plant::seed(uint64_t seed) {
+  random_ = Random(seed);
+  band_random_ = Random(Random(seed ^ 0x6A09E667F3BCC908ull).next());
+  white_next_ = white_.size();
+}
 
 void Plant::set_lane(int slot, const Lane& lane) {
   lanes_[slot] = lane;
   prepared_ = false;
+  band_prepared_ = false;
 }
 
 void Plant::set_tones(const std::vector<Tone>& tones) {
   tones_ = tones;
   prepared_ = false;
+}
+
+void Plant::set_band_noise(double low, double high, double rms_lsb) {
+  band_low_ = low;
+  band_high_ = high;
+  band_rms_ = rms_lsb;
+  band_prepared_ = false;
 }
 
 void Plant::restart(uint64_t word) {
@@ -140,6 +205,56 @@ void Plant::prepare() {
   prepared_ = true;
 }
 
+// The rms is set on the windowed band alone, so that the window and the edges do not change it.
+void Plant::prepare_band() {
+  band_taps_.assign(static_cast<size_t>(slots_) * kNoiseLength, 0.0f);
+  band_prepared_ = true;
+  if (band_rms_ <= 0.0) return;
+
+  std::vector<double> frequency;
+  std::vector<double> amplitude;
+  for (int i = 0; i < kNoiseGrid / 2; ++i) {
+    const double f = (i + 0.5) / kNoiseGrid;
+    const double a = band_amplitude(f, band_low_, band_high_);
+    if (a > 0.0) {
+      frequency.push_back(f);
+      amplitude.push_back(a);
+    }
+  }
+  double square = 0.0;
+  for (double tap : band_kernel(frequency, amplitude, 0.0, 0.0)) square += tap * tap;
+  const double scale = square > 0.0 ? band_rms_ / (gauss_rms_ * std::sqrt(square)) : 0.0;
+
+  // reversed, so that each dot product runs forward over the draws
+  for (int s = 0; s < slots_; ++s) {
+    const Lane& lane = lanes_[s];
+    const std::vector<double> kernel =
+        band_kernel(frequency, amplitude, lane.skew_ps / kSamplePeriodPs, lane.bandwidth_ghz);
+    for (int j = 0; j < kNoiseTaps; ++j)
+      band_taps_[static_cast<size_t>(s) * kNoiseLength + j] =
+          static_cast<float>(lane.gain * scale * kernel[kNoiseTaps - 1 - j]);
+  }
+
+  const size_t size = kWhiteBlock + kNoiseLength + slots_;
+  if (white_.size() != size) {
+    white_.assign(size, 0.0f);
+    white_next_ = size;
+  }
+}
+
+// keeps the draws not yet passed, then fills the rest
+void Plant::refill_white() {
+  const size_t kept = white_.size() - white_next_;
+  std::copy(white_.begin() + white_next_, white_.end(), white_.begin());
+  uint64_t bits = 0;
+  for (size_t i = kept; i < white_.size(); ++i) {
+    const size_t part = (i - kept) % kGaussPerDraw;
+    if (part == 0) bits = band_random_.next();
+    white_[i] = gauss_table_[(bits >> (kGaussBits * part)) & ((1u << kGaussBits) - 1)];
+  }
+  white_next_ = 0;
+}
+
 void Plant::word(uint16_t* out, int* overrange) {
   if (!prepared_ || word_ % kPhaseRefresh == 0) {
     if (!prepared_) prepare();
@@ -150,7 +265,6 @@ void Plant::word(uint16_t* out, int* overrange) {
     }
   }
 
-  // tone by tone over the slots, which vectorizes
   // Tone by tone over the slots, which vectorizes. Single precision costs far less than the
   // plant noise.
   std::array<float, 64> values{};
@@ -160,6 +274,23 @@ void Plant::word(uint16_t* out, int* overrange) {
     const float pr = static_cast<float>(phasor_re_[k]);
     const float pi = static_cast<float>(phasor_im_[k]);
     for (int s = 0; s < slots_; ++s) values[s] += re[s] * pr - im[s] * pi;
+  }
+
+  // band noise, slot s of this word being draw white_next_ + s + kNoiseHalf
+  if (!band_prepared_) prepare_band();
+  if (band_rms_ > 0.0) {
+    if (white_next_ + slots_ + kNoiseLength > white_.size()) refill_white();
+    for (int s = 0; s < slots_; ++s) {
+      const float* taps = &band_taps_[static_cast<size_t>(s) * kNoiseLength];
+      const float* draws = &white_[white_next_ + s];
+      float partial[kNoisePartials] = {};
+      for (int j = 0; j < kNoiseLength; j += kNoisePartials)
+        for (int k = 0; k < kNoisePartials; ++k) partial[k] += taps[j + k] * draws[j + k];
+      float sum = 0.0f;
+      for (float p : partial) sum += p;
+      values[s] += sum;
+    }
+    white_next_ += slots_;
   }
 
   int flags = 0;

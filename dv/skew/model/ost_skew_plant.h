@@ -10,6 +10,8 @@ constexpr double kSampleRateGhz = 9.2;
 constexpr double kNominalBandwidthGhz = 12.0;
 constexpr double kSamplePeriodPs = 1000.0 / kSampleRateGhz;
 constexpr int kCodes = 4096;
+// width of the raised-cosine edges of the band noise power spectrum, in cycles a sample
+constexpr double kNoiseEdge = 0.02;
 
 // splitmix64, so every run is reproducible across compilers and libraries
 class Random {
@@ -57,6 +59,10 @@ class Plant {
   const Lane& lane(int slot) const { return lanes_[slot]; }
   void set_noise(double rms_lsb) { noise_rms_ = rms_lsb; }
   void set_tones(const std::vector<Tone>& tones);
+  // Band-limited Gaussian noise, alone or under the tones. Its power spectrum is flat from low to
+  // high with raised-cosine edges centred on them, and rms_lsb is the rms ahead of the lanes'
+  // responses. An rms of 0 turns it off.
+  void set_band_noise(double low, double high, double rms_lsb);
   void set_offset(double lsb) { offset_ = lsb; }
   // codes 0 and 4095 leave as code centres with an overrange flag, as the INL engine sends them
   void set_inl_format(bool on) { inl_format_ = on; }
@@ -67,6 +73,8 @@ class Plant {
 
  private:
   void prepare();
+  void prepare_band();
+  void refill_white();
 
   int slots_;
   std::vector<Lane> lanes_;
@@ -85,6 +93,18 @@ class Plant {
   std::vector<double> rotation_re_;
   std::vector<double> rotation_im_;
   bool prepared_ = false;
+
+  // band noise: one white sequence at the aggregate rate through a FIR a lane, which holds the
+  // band, the lane's response, gain and instant
+  double band_low_ = 0.0;
+  double band_high_ = 0.0;
+  double band_rms_ = 0.0;
+  double gauss_rms_ = 1.0;
+  Random band_random_;
+  std::vector<float> band_taps_;
+  std::vector<float> white_;
+  size_t white_next_ = 0;
+  bool band_prepared_ = false;
 };
 
 }  // namespace ost_skew
