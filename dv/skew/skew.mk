@@ -35,6 +35,18 @@ skew-acceptance: FORCE
 
 .PHONY: skew-acceptance
 
+# One whole block of 2^24 words at full scale, its statistics window, result and parameter sets
+# read back against the model. It runs for minutes, so it stays out of the per-landing runs.
+SKEW_LONGEST_SEED ?= 1
+SKEW_LONGEST_DIR = $(SKEW_DV_BUILD)/longest-$(SKEW_LONGEST_SEED)
+
+skew-longest: FORCE
+	$(call sim_run,$(SKEW_LONGEST_DIR),$(SKEW_DV_FILE_LISTS),$(SKEW_CHECKER_FILES) $(SKEW_DV_CPP),ost_skew_tb,$(SKEW_LONGEST_SEED),+test=longest_block +seed=$(SKEW_LONGEST_SEED),ost_skew_top,)
+	@grep -q "^PASS test=longest_block" $(SKEW_LONGEST_DIR)/sim.log
+	grep "^NOTE" $(SKEW_LONGEST_DIR)/sim.log | tee $(SKEW_LONGEST_DIR)/notes.txt
+
+.PHONY: skew-longest
+
 # The same testbench in Verilator, at the production size, for the coverage run. The loop limits
 # keep Verilator from unrolling the test loops, whose inlined bus accesses made one C++ function
 # of the test process too large to compile in reasonable time.

@@ -507,6 +507,7 @@ module ost_skew_tb #(
   `include "ost_skew_tb_holds.svh"
   `include "ost_skew_tb_corners.svh"
   `include "ost_skew_tb_updates.svh"
+  `include "ost_skew_tb_longest.svh"
 
   initial begin : main
     if (!$value$plusargs("test=%s", test_name)) test_name = "identity";

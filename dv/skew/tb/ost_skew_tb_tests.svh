@@ -433,6 +433,7 @@ task automatic run_test(input string name);
     "block_sizes": test_block_sizes();
     "boundary": test_boundary();
     "resets": test_resets();
+    "longest_block": test_longest_block();
     default: fail({"unknown test ", name});
   endcase
 endtask
