@@ -950,5 +950,18 @@ Target                            What it ran, and what it did not
 ``make skew-vtest-NAME``          One top-level test built in Verilator, at production size
 ================================= ================================================================
 
+``make skew-longest`` runs the ``longest_block`` test outside the continuous-integration run. One
+whole block of 2^24 words (``BLOCK_LOG2`` = 24) reaches the update. The input is a sine at
+0.4087 fs, 0.3 dB over full scale, on an offset of -1,024 LSB, through lanes that differ in skew
+alone, because clipped lanes of unequal gain or bandwidth would have unequal slot means, which
+LOCKED holds. A third of the samples sit on the lower rail, where a lag product reaches 2^22. The
+reset clip levels flag them, and ``LIM_CLIP`` is raised to 0x6000 to let the block be used. Every
+output word is checked against the model, and the whole statistics window, ``STATUS.LAST_CODE`` and
+the live, pending and previous sets are read back and compared bit for bit with the model. The test
+also fails unless every lag-0 sum reaches 2^44, every slot sum falls below -2^33, one sensitivity
+sum reaches 2^46 and the clip count reaches 2^26, so that a weaker input cannot pass unnoticed.
+Each of these checks was seen to fail on a fault planted in a copy of the testbench. On seed 1 the
+block was UPDATED with a clip count of 91,088,780, and the run took 108 s of wall-clock time.
+
 Line and branch coverage, formal proofs, layout, equivalence and the gate-level run have not been
 run for the skew calibrator.
