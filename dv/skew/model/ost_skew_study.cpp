@@ -233,14 +233,31 @@ std::vector<Tone> input_tones(const std::string& name, double frequency, Random&
   if (name == "acceptance") return make_multitone(0.02, 0.4, rms, count, random);
   if (name == "flat05_45") return make_multitone(0.05, 0.45, rms, count, random);
   if (name == "flat10_40") return make_multitone(0.1, 0.4, rms, count, random);
-  const int noise_count = static_cast<int>(option("noise_tones", 256));
-  if (name == "noise02_40") return make_noise(0.02, 0.4, rms, noise_count, random);
-  if (name == "noise05_45") return make_noise(0.05, 0.45, rms, noise_count, random);
-  if (name == "noise10_40") return make_noise(0.1, 0.4, rms, noise_count, random);
+  if (name == "comb")
+    return make_noise(option("low", 0.02), option("high", 0.4), rms,
+                      static_cast<int>(option("comb_tones", 256)), random);
   if (name == "two_tones") return {{0.1 + 1.3e-4, rms, 0.3}, {0.4 - 2.1e-4, rms, 1.1}};
   if (name == "tone") return {{frequency, dbfs_amplitude(-6.0), 0.7}};
+  if (name == "noise") return {};
   std::fprintf(stderr, "unknown input %s\n", name.c_str());
   std::exit(2);
+}
+
+// The noise input is band-limited Gaussian noise at -12 dBFS rms alone. Under a tone it lies the
+// given number of dB below a tone at -3 dBFS instead, because a tone 20 dB above noise at -12 dBFS
+// would clip.
+void set_input(Plant& plant, const std::string& name, double frequency, Random& random) {
+  plant.set_tones(input_tones(name, frequency, random));
+  plant.set_band_noise(0.0, 0.0, 0.0);
+  if (name != "noise") return;
+  const double tone = option("tone", 0.0);
+  double rms = multitone_rms();
+  if (tone > 0.0) {
+    const double amplitude = dbfs_amplitude(option("tone_dbfs", -3.0));
+    plant.set_tones({{tone, amplitude, 0.9}});
+    rms = amplitude / std::sqrt(2.0) * std::pow(10.0, -option("above", 20.0) / 20.0);
+  }
+  plant.set_band_noise(option("low", 0.02), option("high", 0.4), rms);
 }
 
 // captures: coherent sines near -1 dBFS at 0.05, 0.15, 0.25 and 0.35 fs through the plant
@@ -255,6 +272,7 @@ std::vector<uint16_t> capture(Plant& plant, const ParamSet& set, int bin, bool c
   const int words = samples / kSlots;
   plant.set_offset(0.0);
   plant.set_inl_format(false);
+  plant.set_band_noise(0.0, 0.0, 0.0);
   plant.set_tones({{double(bin) / samples, dbfs_amplitude(-1.0), 0.4}});
   plant.restart(0);
   std::vector<std::vector<uint16_t>> input(words + 2, std::vector<uint16_t>(kSlots));
@@ -327,6 +345,19 @@ void write_captures(Plant& plant, const ParamSet& set, const std::string& folder
   }
 }
 
+double locked_fraction(const LoopReport& r) {
+  return r.blocks > 0 ? double(r.codes[static_cast<int>(Code::Locked)]) / r.blocks : 0.0;
+}
+
+// any parameter at its programmed clamp
+bool at_clamp(const ParamSet& set, const UpdateSettings& settings) {
+  const uint32_t limit[kKinds] = {settings.clamp_gain, settings.clamp_delay, settings.clamp_bw};
+  for (int k = 0; k < kKinds; ++k)
+    for (int16_t value : set.kind(k))
+      if (std::abs(int32_t(value)) >= int32_t(limit[k])) return true;
+  return false;
+}
+
 void print_report(const char* label, const Loop& loop, const ParamSet& ideal) {
   const auto error = distance(loop.live(), ideal);
   const LoopReport& r = loop.report();
@@ -335,6 +366,7 @@ void print_report(const char* label, const Loop& loop, const ParamSet& ideal) {
               label, r.blocks, r.codes[1], r.codes[2], r.codes[4], r.codes[5], r.codes[6],
               r.converged ? 1 : 0, r.converged_at, r.clamped ? 1 : 0, error[0], error[1],
               error[2]);
+  std::printf("  locked_fraction=%.4f\n", locked_fraction(r));
 }
 
 uint64_t words_option(const char* name, int log2_default) {
@@ -357,10 +389,23 @@ void print_cases() {
     std::printf("adapt_%s adapt input=%s\n", input, input);
     std::printf("hold_%s hold input=%s\n", input, input);
   }
-  // band-limited noise, many random tones without a guard, over 2^24 words
-  std::printf("noise02_40 adapt input=noise02_40 words_log2=24 converge=1\n");
-  std::printf("noise05_45 adapt input=noise05_45 words_log2=24\n");
-  std::printf("noise10_40 adapt input=noise10_40 words_log2=24\n");
+  // band-limited Gaussian noise, from the identity and after convergence on the multitone
+  const char* bands[][3] = {{"02_40", "0.02", "0.4"}, {"02_20", "0.02", "0.2"},
+                            {"20_45", "0.2", "0.45"}, {"05_45", "0.05", "0.45"},
+                            {"10_40", "0.1", "0.4"}};
+  for (const auto& band : bands) {
+    const bool acceptance = std::strcmp(band[0], "02_40") == 0;
+    std::printf("noise%s adapt input=noise low=%s high=%s broadband=1 %s\n", band[0], band[1],
+                band[2], acceptance ? "words_log2=26 converge=1" : "words_log2=24");
+    std::printf("hold_noise%s hold input=noise low=%s high=%s broadband=1\n", band[0], band[1],
+                band[2]);
+  }
+  // under a tone 20 dB above it at 0.1371 fs, 0.012 fs from the nearest multiple of fs/32
+  std::printf("noise02_40_under_tone adapt input=noise tone=0.1371 above=20 words_log2=24 "
+              "broadband=1\n");
+  std::printf("hold_noise02_40_under_tone hold input=noise tone=0.1371 above=20 broadband=1\n");
+  // the former noise input, a comb of 256 random tones without a guard
+  std::printf("comb256_02_40 adapt input=comb low=0.02 high=0.4 words_log2=24\n");
   const char* tones[] = {"0.03", "0.07", "0.11", "0.17", "0.23", "0.29", "0.33", "0.37", "0.41",
                          "0.45"};
   for (const char* tone : tones) {
@@ -382,6 +427,15 @@ void print_cases() {
 bool check(bool condition, const char* what) {
   if (!condition) std::printf("  failed: %s\n", what);
   return condition;
+}
+
+// unlocked broadband input: converged or held, no clamp, and few blocks taken as locked
+bool check_broadband(const Loop& loop, const UpdateSettings& settings) {
+  const LoopReport& r = loop.report();
+  bool pass = check(r.converged || loop.last_code() != Code::Updated, "converged or held");
+  pass &= check(!r.clamped && !at_clamp(loop.live(), settings), "no parameter at a clamp");
+  pass &= check(locked_fraction(r) < 0.01, "fewer than 1 in 100 blocks LOCKED");
+  return pass;
 }
 
 }  // namespace
@@ -421,12 +475,21 @@ int main(int argc, char** argv) {
   const ParamSet ideal = ideal_params(plant);
   const std::string input = option_text("input", "acceptance");
   const double frequency = option("frequency", 0.1);
+  const bool broadband = option("broadband", 0) != 0;
   const std::vector<Tone> acceptance = input_tones("acceptance", 0.0, random);
   bool pass = true;
 
-  // margin: adapt from the identity on the acceptance input, then write the captures
+  // margin: adapt from the identity on the multitone or on noise from 0.02 to 0.4 fs, then write
+  // the captures
   if (mode == "margin") {
-    plant.set_tones(acceptance);
+    if (input == "noise") {
+      set_input(plant, input, frequency, random);
+    } else if (input == "acceptance" || input == "multitone") {
+      plant.set_tones(acceptance);
+    } else {
+      std::fprintf(stderr, "margin input must be multitone or noise\n");
+      return 2;
+    }
     Loop loop(plant, settings, block_log2);
     if (option("trace", 0) != 0) loop.set_trace(stdout, &ideal);
     loop.run(words_option("words_log2", 26));
@@ -438,7 +501,10 @@ int main(int argc, char** argv) {
   // adapt: from the identity on one input; converge to the spur limit, or never end worse than
   // with correction off
   if (mode == "adapt") {
-    plant.set_tones(input == "acceptance" ? acceptance : input_tones(input, frequency, random));
+    if (input == "acceptance")
+      plant.set_tones(acceptance);
+    else
+      set_input(plant, input, frequency, random);
     Loop loop(plant, settings, block_log2);
     if (option("trace", 0) != 0) loop.set_trace(stdout, &ideal);
     loop.run(words_option("words_log2", 23));
@@ -448,8 +514,11 @@ int main(int argc, char** argv) {
     std::printf("  spur_on=%.1f spur_off=%.1f\n", on, off);
     if (option("converge", 0) != 0)
       pass = check(on <= limit, "largest spur within the limit");
+    else if (broadband)
+      pass = check(on <= off, "largest spur at or below the level with correction off");
     else
       pass = check(on <= off + 0.5, "largest spur no worse than with correction off");
+    if (broadband) pass &= check_broadband(loop, settings);
     std::printf("%s adapt %s\n", pass ? "PASS" : "FAIL", option_text("name", "").c_str());
     return pass ? 0 : 1;
   }
@@ -479,10 +548,11 @@ int main(int argc, char** argv) {
     } else if (input == "overdriven") {
       plant.set_inl_format(true);
       tones = {{0.0731, dbfs_amplitude(1.0), 0.2}};
-    } else {
+    } else if (input != "noise") {
       tones = input_tones(input, frequency, random);
     }
     plant.set_tones(tones);
+    if (input == "noise") set_input(plant, input, frequency, random);
     plant.restart(0);
     Loop after(plant, settings, block_log2);
     after.set_live(loop.live());
@@ -508,6 +578,7 @@ int main(int argc, char** argv) {
     const double at_convergence = worst_spur(plant, before, true);
     std::printf("  spur_converged=%.1f spur_after=%.1f\n", at_convergence, on);
     pass &= check(on <= limit, "largest spur within the limit after the change");
+    if (broadband) pass &= check_broadband(after, settings);
     std::printf("%s hold %s\n", pass ? "PASS" : "FAIL", option_text("name", "").c_str());
     return pass ? 0 : 1;
   }

@@ -12,6 +12,8 @@ from pathlib import Path
 import numpy as np
 
 SLOTS = 16
+SAMPLES = 65536
+SINES = 4
 LIMIT_DBC = -60.0
 
 
@@ -31,13 +33,19 @@ def largest_spur(path, sine_bin):
     return worst
 
 
+def complete(path):
+    return path.is_file() and path.stat().st_size == 2 * SAMPLES
+
+
 def plant_figures(folder):
     rows = {}
     for path in sorted(Path(folder).glob("capture_*_on.u16")):
         sine_bin = int(path.stem.split("_")[1])
         off = path.with_name(f"capture_{sine_bin}_off.u16")
+        if not (complete(path) and complete(off)):
+            return {}
         rows[sine_bin] = (largest_spur(path, sine_bin), largest_spur(off, sine_bin))
-    return rows
+    return rows if len(rows) == SINES else {}
 
 
 def main():
@@ -50,7 +58,7 @@ def main():
     for folder in args.folders:
         rows = plant_figures(folder)
         if not rows:
-            print(f"{folder}: no captures")
+            print(f"{folder}: captures missing or cut short")
             return 1
         text = " ".join(f"{b / 65536:.4f}fs {on:6.1f}/{off:6.1f}" for b, (on, off) in rows.items())
         print(f"{folder}: {text}")
