@@ -54,6 +54,7 @@ ALL_TESTS := $(if $(filter ost,$(TEST_BLOCKS)),$(OST_TESTS)) $(if $(filter skew,
 -include dv/dv.mk
 -include dv/absolute.mk
 -include dv/skew/skew.mk
+include dv/skew/program.mk
 -include dv/skew/numerics.mk
 -include dv/skew/chain/chain.mk
 include dv/formal/formal.mk
