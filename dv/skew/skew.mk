@@ -1,6 +1,7 @@
 # Top-level tests of the skew calibrator, with the bound checkers. Each line of the test list is a
-# run: its name, its seed, and optionally parameters of the testbench top (SLOTS=4 HALF_TAPS=2). A
-# name with a suffix after a dot (identity.2) is a further run of the test before the dot.
+# run: its name, its seed, and optionally parameters of the testbench top (SLOTS=4 HALF_TAPS=2) and
+# plusargs (+input=noise). A name with a suffix after a dot (identity.2) is a further run of the
+# test before the dot.
 
 SKEW_DV_BUILD ?= $(BUILD)/skew-dv
 SKEW_DV_FILE_LISTS := $(SKEW_LIST) dv/skew/tb/tb.f
@@ -13,22 +14,24 @@ PYTHON ?= python3
 
 define skew_dv_rule
 skew-test-$(1): FORCE
-	$$(call sim_run,$$(SKEW_DV_BUILD)/$(1),$$(SKEW_DV_FILE_LISTS),$$(SKEW_CHECKER_FILES) $$(SKEW_DV_CPP),ost_skew_tb,$(2),+test=$(firstword $(subst ., ,$(1))) +seed=$(2),ost_skew_top,$(subst $(SKEW_DV_COMMA), ,$(3)))
+	$$(call sim_run,$$(SKEW_DV_BUILD)/$(1),$$(SKEW_DV_FILE_LISTS),$$(SKEW_CHECKER_FILES) $$(SKEW_DV_CPP),ost_skew_tb,$(2),+test=$(firstword $(subst ., ,$(1))) +seed=$(2) $(filter +%,$(subst $(SKEW_DV_COMMA), ,$(3))),ost_skew_top,$(filter-out +%,$(subst $(SKEW_DV_COMMA), ,$(3))))
 	@grep -q "^PASS test=" $$(SKEW_DV_BUILD)/$(1)/sim.log
 endef
 
 $(foreach run,$(SKEW_DV_RUNS),$(eval $(call skew_dv_rule,$(word 1,$(subst :, ,$(run))),$(word 2,$(subst :, ,$(run))),$(word 3,$(subst :, ,$(run))))))
 
 # Full acceptance on the RTL: the acceptance plant from the identity at the default settings for
-# 2^26 words, then coherent captures of four sines with correction on and off, measured by the
-# spur script. It takes about half an hour, so it stays out of the per-landing runs.
+# 2^26 words on SKEW_INPUT (multitone or noise), then coherent captures of four sines with
+# correction on and off, measured by the spur script. It takes about half an hour, so it stays out
+# of the per-landing runs.
+SKEW_INPUT ?= multitone
 SKEW_ACCEPTANCE_SEED ?= 1
 SKEW_ACCEPTANCE_WORDS ?= 67108864
-SKEW_ACCEPTANCE_DIR = $(SKEW_DV_BUILD)/acceptance-$(SKEW_ACCEPTANCE_SEED)
+SKEW_ACCEPTANCE_DIR = $(SKEW_DV_BUILD)/acceptance-$(SKEW_INPUT)-$(SKEW_ACCEPTANCE_SEED)
 
 skew-acceptance: FORCE
 	mkdir -p $(SKEW_ACCEPTANCE_DIR)/captures
-	$(call sim_run,$(SKEW_ACCEPTANCE_DIR),$(SKEW_DV_FILE_LISTS),$(SKEW_CHECKER_FILES) $(SKEW_DV_CPP),ost_skew_tb,$(SKEW_ACCEPTANCE_SEED),+test=acceptance +seed=$(SKEW_ACCEPTANCE_SEED) +words=$(SKEW_ACCEPTANCE_WORDS) +capture=$(SKEW_ACCEPTANCE_DIR)/captures,ost_skew_top,)
+	$(call sim_run,$(SKEW_ACCEPTANCE_DIR),$(SKEW_DV_FILE_LISTS),$(SKEW_CHECKER_FILES) $(SKEW_DV_CPP),ost_skew_tb,$(SKEW_ACCEPTANCE_SEED),+test=acceptance +seed=$(SKEW_ACCEPTANCE_SEED) +input=$(SKEW_INPUT) +words=$(SKEW_ACCEPTANCE_WORDS) +capture=$(SKEW_ACCEPTANCE_DIR)/captures,ost_skew_top,)
 	@grep -q "^PASS test=acceptance" $(SKEW_ACCEPTANCE_DIR)/sim.log
 	grep "^NOTE" $(SKEW_ACCEPTANCE_DIR)/sim.log | tee $(SKEW_ACCEPTANCE_DIR)/notes.txt
 	$(PYTHON) dv/skew/scripts/skew_spurs.py $(SKEW_ACCEPTANCE_DIR)/captures | tee $(SKEW_ACCEPTANCE_DIR)/spurs.txt

@@ -191,6 +191,10 @@ void skew_plant_add_multitone(double low, double high, double rms_lsb, int count
   tones.insert(tones.end(), more.begin(), more.end());
 }
 
+void skew_plant_band_noise(double low, double high, double rms_lsb) {
+  plant->set_band_noise(low, high, rms_lsb);
+}
+
 double skew_plant_dbfs(double dbfs) { return ost_skew::dbfs_amplitude(dbfs); }
 
 void skew_plant_start() {

@@ -61,10 +61,10 @@ function automatic void zero_set(output param_set_t set);
   for (int slot = 0; slot < SLOTS; slot++) set[kind][slot] = '0;
 endfunction
 
-// sine frequencies of the spur captures, in fs, and the shortened test's required improvement
+// sine frequencies of the spur captures, in fs, and the spur limit
 localparam real SPUR_FREQUENCIES[4] = '{0.05, 0.15, 0.25, 0.35};
 localparam int unsigned CAPTURE_WORDS = 4096;
-localparam real CONVERGENCE_GAIN_DB = 10.0;
+localparam real SPUR_LIMIT_DBC = -60.0;
 
 // Coherent capture of a sine near -1 dBFS through the plant and the block, adaptation stopped.
 // Returns the worst spur at k fs/SLOTS +/- fin in dBc, and saves the capture when a folder is
@@ -337,7 +337,35 @@ function automatic void progress_note(input longint done);
        ));
 endfunction
 
-// shortened convergence: the acceptance plant and input, fewer words, spurs before and after
+// band noise of the plant, applied at once and left on until turned off with an rms of 0
+import "DPI-C" function void skew_plant_band_noise(
+  input real low,
+  input real high,
+  input real rms_lsb
+);
+
+// The acceptance plant under the adaptation input that +input selects: the multitone (default) or
+// band-limited Gaussian noise, either flat from 0.02 to 0.4 fs at -12 dBFS rms.
+task automatic adaptation_plant();
+  string input_name;
+  real rms;
+  if (!$value$plusargs("input=%s", input_name)) input_name = "multitone";
+  rms = skew_plant_dbfs(-12.0) / $sqrt(2.0);
+  case (input_name)
+    "multitone": acceptance_plant(rms);
+    "noise": begin
+      acceptance_plant(0.0);
+      skew_plant_clear_tones();
+      skew_plant_band_noise(0.02, 0.4, rms);
+      skew_plant_start();
+    end
+    default: fail({"unknown input ", input_name});
+  endcase
+  note({"adaptation input ", input_name});
+endtask
+
+// Shortened acceptance: 2^21 words instead of 2^26, in blocks of 2^12 words instead of the default
+// 2^16. The spurs must still meet the limit.
 task automatic test_convergence();
   longint words;
   real level_off;
@@ -345,7 +373,7 @@ task automatic test_convergence();
   real worst_before;
   real worst_after;
   if (!$value$plusargs("words=%d", words)) words = 1 << 21;
-  acceptance_plant(skew_plant_dbfs(-12.0));
+  adaptation_plant();
   stream_on = 1'b1;
   reg_write(ADDR_BLOCK_LOG2, BLOCK_LOG2_MIN);
   reg_write(ADDR_CTRL, CTRL_ADAPT);
@@ -354,6 +382,7 @@ task automatic test_convergence();
   wait_model(QUERY_UPDATE_BUSY, 0, UPDATE_LATENCY + 16, "the update to end");
   wait_model(QUERY_ARMED, 0, 1000, "the last commit");
   progress_note(words - PROGRESS_WORDS);
+  skew_plant_band_noise(0.0, 0.0, 0.0);
   worst_before = -200.0;
   worst_after  = -200.0;
   foreach (SPUR_FREQUENCIES[i]) begin
@@ -368,13 +397,13 @@ task automatic test_convergence();
     if (level_off > worst_before) worst_before = level_off;
     if (level_on > worst_after) worst_after = level_on;
   end
-  if (worst_after > worst_before - CONVERGENCE_GAIN_DB)
+  if (worst_after > SPUR_LIMIT_DBC)
     fail($sformatf(
-         "worst spur %.1f dBc after %0d words, %.1f dBc with correction off, less than %.0f dB better",
+         "worst spur %.1f dBc after %0d words, %.1f dBc with correction off, limit %.0f dBc",
          worst_after,
          words,
          worst_before,
-         CONVERGENCE_GAIN_DB
+         SPUR_LIMIT_DBC
          ));
 endtask
 
@@ -386,7 +415,7 @@ task automatic test_acceptance();
   real worst;
   if (!$value$plusargs("words=%d", words)) words = 64'd1 << 26;
   if (!$value$plusargs("capture=%s", prefix)) prefix = ".";
-  acceptance_plant(skew_plant_dbfs(-12.0));
+  adaptation_plant();
   stream_on = 1'b1;
   reg_write(ADDR_CTRL, CTRL_ADAPT);
   for (longint done = 0; done < words; done += PROGRESS_WORDS) begin
@@ -396,6 +425,7 @@ task automatic test_acceptance();
   reg_write(ADDR_CTRL, 0);
   wait_model(QUERY_UPDATE_BUSY, 0, UPDATE_LATENCY + 16, "the update to end");
   wait_model(QUERY_ARMED, 0, 1000, "the last commit");
+  skew_plant_band_noise(0.0, 0.0, 0.0);
   worst = -200.0;
   foreach (SPUR_FREQUENCIES[i]) begin
     measure_spurs(SPUR_FREQUENCIES[i], 1'b1, prefix, level);
