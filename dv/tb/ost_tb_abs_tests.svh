@@ -173,9 +173,12 @@ task automatic check_curve_valid(input string name);
                    model_curve_valid()));
 endtask
 
+// +live_table_stride=N reads every Nth word, for the coverage run
 task automatic check_live_tables();
+  int stride;
+  if (!$value$plusargs("live_table_stride=%d", stride) || stride < 1) stride = 1;
   check_map();
-  for (int lane = 0; lane < LANES; lane++) check_table(model_map(lane), 1);
+  for (int lane = 0; lane < LANES; lane++) check_table(model_map(lane), stride);
 endtask
 
 task automatic calibrate_absolute(input int lane, input int record_log2, output int result);
