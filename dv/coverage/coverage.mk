@@ -9,10 +9,23 @@ COV_KNOWN_FAILURES := dv/coverage/known_failures.txt
 # cycles against the 2.3 million of abs_acceptance. Lines that set parameters (saturation at 12-bit
 # bins) are left out too, because coverage builds the production size only.
 COV_SKIP := commits_200 abs_acceptance abs_review_offset $(DV_SCRIPT_RUNS)
-COV_RUNS := $(filter-out $(addsuffix .%,$(COV_SKIP)),\
+COV_LISTED := $(filter-out $(addsuffix .%,$(COV_SKIP)),\
   $(shell sed -e 's/\#.*//' $(TEST_LIST) | awk 'NF == 2 && $$1 !~ /\./ {print $$1 "." $$2}'))
 COV_UNITS := $(UNIT_BENCHES)
 COV_COVERS := $(wildcard dv/tb/cover/ost_*_cover.sv)
+
+# Runs start longest first, so that the last to finish is a short one. The order is by wall clock
+# under coverage; runs not named here follow in list order.
+COV_LONGEST := abs_refusals.1
+COV_ALL := $(COV_LISTED) $(addprefix unit-,$(COV_UNITS))
+COV_RUNS := $(foreach run,$(COV_LONGEST),$(filter $(run),$(COV_ALL))) $(filter-out $(COV_LONGEST),$(COV_ALL))
+
+# Shortened runs. Coverage needs the lines and branches that a test reaches, not its figures, so the
+# longest tests read back fewer table words here than in make test.
+COV_ARGS_abs_refusals := +live_table_stride=16
+
+# a run that outlives this fails
+COV_TIMEOUT ?= 3600
 
 # The testbench's test tasks are inlined into one coroutine of several hundred thousand lines. Their
 # locals are kept out of it (-fno-localize), because the compiler otherwise takes over ten minutes on
@@ -20,17 +33,23 @@ COV_COVERS := $(wildcard dv/tb/cover/ost_*_cover.sv)
 COV_VERILATOR := verilator --cc --exe --main --timing --assert --coverage-line --coverage-user \
   --x-assign unique --x-initial unique -fno-localize -Wno-fatal -Wno-lint -Wno-style dv/coverage/coverage.vlt
 COV_CXX_MAKE = $(MAKE) --no-print-directory -C $(1) -f V$(2).mk -f $(CURDIR)/dv/coverage/compile.mk \
-  OPT_FAST=-O1 CFG_CXXFLAGS_COROUTINES=-std=c++20 -j$(JOBS)
+  OPT_FAST=-O1 CFG_CXXFLAGS_COROUTINES=-std=c++20
+
+# Every source a coverage bench may read, so that a bench built ahead of make coverage (as the CI
+# run does beside lint and test) is not built again.
+COV_INPUTS := $(wildcard rtl/*.sv rtl/*.f rtl/checkers/*.sv dv/macros/* dv/tb/*.sv dv/tb/*.svh \
+  dv/tb/*.f dv/tb/cover/*.sv dv/model/*.cpp dv/model/*.h dv/unit/*.sv dv/unit/*.svh) \
+  dv/coverage/coverage.mk dv/coverage/compile.mk dv/coverage/coverage.vlt
 
 # the cover files that bind into units of a file list
 cov_covers = $(foreach file,$(COV_COVERS),$(if $(shell grep -l "rtl/$(notdir $(file:_cover.sv=.sv))" $(1)),$(file)))
 
-.PHONY: coverage coverage-build
+.PHONY: coverage coverage-build coverage-benches
 
 coverage:
 	@rm -rf $(COV_BUILD)/run
-	@$(MAKE) --no-print-directory -k -j$(JOBS) coverage-build || true
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(COV_BUILD)/run/,$(addsuffix /status,$(COV_RUNS) $(addprefix unit-,$(COV_UNITS)))) || true
+	@$(MAKE) --no-print-directory coverage-build || true
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(COV_BUILD)/run/,$(addsuffix /status,$(COV_RUNS))) || true
 	@failed=$$(cat $(COV_BUILD)/run/*/status | awk '/^FAIL/ {print $$2}' | \
 	  grep -vxF -f <(sed -e 's/#.*//' $(COV_KNOWN_FAILURES) | awk 'NF {print $$1}') | grep -c . || true); \
 	for run in $$(sed -e 's/#.*//' $(COV_KNOWN_FAILURES) | awk 'NF {print $$1}'); do \
@@ -44,10 +63,15 @@ coverage:
 	if [ "$$failed" != 0 ]; then grep -H "^FAIL" $(COV_BUILD)/run/*/status; echo "FAIL: $$failed runs failed beyond the known failures"; exit 1; fi; \
 	exit $$status
 
-coverage-build: $(COV_BUILD)/top/ost_tb $(foreach unit,$(COV_UNITS),$(COV_BUILD)/unit-$(unit)/bench)
+# The compiles of all benches share the JOBS slots, the top-level testbench first because its compile
+# is the longest. A bench that fails to build fails this target, and its runs fail.
+coverage-build:
+	@$(MAKE) --no-print-directory -k -j$(JOBS) coverage-benches
+
+coverage-benches: $(COV_BUILD)/top/ost_tb $(foreach unit,$(COV_UNITS),$(COV_BUILD)/unit-$(unit)/bench)
 
 # top-level testbench
-$(COV_BUILD)/top/ost_tb: FORCE
+$(COV_BUILD)/top/ost_tb: $(COV_INPUTS)
 	rm -f $@
 	mkdir -p $(@D)
 	$(COV_VERILATOR) --top-module ost_tb --Mdir $(@D)/obj -o ost_tb \
@@ -56,16 +80,18 @@ $(COV_BUILD)/top/ost_tb: FORCE
 	$(call COV_CXX_MAKE,$(@D)/obj,ost_tb) >> $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
 	cp $(@D)/obj/ost_tb $@
 
+# each run prints its wall clock, which sets the order above
 $(COV_BUILD)/run/%/status: FORCE
 	@mkdir -p $(@D)
-	@name=$*; test=$${name%.*}; seed=$${name##*.}; \
-	if $(COV_BUILD)/top/ost_tb +test=$${test%%.*} +seed=$$seed +verilator+seed+$$seed \
+	@name=$*; test=$${name%.*}; seed=$${name##*.}; start=$$(date +%s); \
+	if timeout $(COV_TIMEOUT) $(COV_BUILD)/top/ost_tb +test=$${test%%.*} +seed=$$seed +verilator+seed+$$seed \
 	  +verilator+rand+reset+2 +verilator+coverage+file+$(@D)/coverage.dat +dump=$(@D)/levels.txt \
-	  > $(@D)/sim.log 2>&1 && grep -q "^PASS test=" $(@D)/sim.log; \
-	then echo PASS > $(@D)/status; else echo "FAIL $*" > $(@D)/status; fi; cat $(@D)/status
+	  $(COV_ARGS_$(basename $*)) > $(@D)/sim.log 2>&1 && grep -q "^PASS test=" $(@D)/sim.log; \
+	then result=PASS; else result=FAIL; fi; \
+	echo "$$result $*" > $(@D)/status; echo "$$result $* $$(( $$(date +%s) - start )) s"
 
 # unit benches
-$(COV_BUILD)/unit-%/bench: FORCE
+$(COV_BUILD)/unit-%/bench: $(COV_INPUTS) $(wildcard dv/unit/*/*)
 	rm -f $@
 	mkdir -p $(@D)
 	$(COV_VERILATOR) --top-module $(shell scripts/bench_top $(call unit_list,$*)) --Mdir $(@D)/obj -o bench \
@@ -77,6 +103,8 @@ $(COV_BUILD)/unit-%/bench: FORCE
 # The unit benches start from zeros, because the solve bench checks its divider before reset.
 $(COV_BUILD)/run/unit-%/status: FORCE
 	@mkdir -p $(@D)
-	@if cd $(@D) && $(CURDIR)/$(COV_BUILD)/unit-$*/bench +seed=$(UNIT_SEED) +verilator+seed+$(UNIT_SEED) \
+	@start=$$(date +%s); \
+	if cd $(@D) && timeout $(COV_TIMEOUT) $(abspath $(COV_BUILD))/unit-$*/bench +seed=$(UNIT_SEED) +verilator+seed+$(UNIT_SEED) \
 	  +verilator+rand+reset+0 +verilator+coverage+file+coverage.dat > sim.log 2>&1 && ! grep -q "%Error\|FAIL" sim.log; \
-	then echo PASS > status; else echo "FAIL unit-$*" > status; fi; cat status
+	then result=PASS; else result=FAIL; fi; \
+	echo "$$result unit-$*" > $(abspath $(@D))/status; echo "$$result unit-$* $$(( $$(date +%s) - start )) s"
