@@ -143,6 +143,7 @@ package ost_skew_pkg;
   // reset values of the settings
   localparam logic [7:0] MU_ACQ_RESET = 8'd128;
   localparam logic [7:0] MU_TRACK_RESET = 8'd2;
+  localparam logic [7:0] MU_BW_RESET = 8'd2;
   localparam logic [15:0] ACQ_BLOCKS_RESET = 16'd64;
   localparam logic [15:0] CLIP_LO_RESET = 16'h000F;
   localparam logic [15:0] CLIP_HI_RESET = 16'hFFF0;
@@ -150,6 +151,7 @@ package ost_skew_pkg;
   localparam logic [31:0] LIM_ACTIVITY_RESET = 32'd256;
   localparam logic [15:0] LIM_LOCKED_RESET = 16'h0300;
   localparam logic [15:0] LIM_NARROW_RESET = 16'h0100;
+  localparam logic [15:0] LIM_REGULAR_RESET = 16'h051F;
   localparam logic [15:0] LIM_CONVERGED_RESET = 16'd256;
   localparam logic [7:0] CONV_BLOCKS_RESET = 8'd8;
   localparam logic [15:0] CLAMP_GAIN_RESET = 16'h7FFF;

@@ -77,6 +77,7 @@ module ost_skew_regs #(
   logic [BLOCK_LOG2_W-1:0] block_log2_q;
   logic [7:0] mu_acq_q;
   logic [7:0] mu_track_q;
+  logic [7:0] mu_bw_q;
   logic [15:0] acq_blocks_q;
   logic [SAMPLE_W-1:0] clip_lo_q;
   logic [SAMPLE_W-1:0] clip_hi_q;
@@ -86,6 +87,7 @@ module ost_skew_regs #(
   logic [31:0] lim_activity_q;
   logic [15:0] lim_locked_q;
   logic [15:0] lim_narrow_q;
+  logic [15:0] lim_regular_q;
   logic [15:0] lim_converged_q;
   logic [7:0] conv_blocks_q;
   logic [PARAM_W-1:0] clamp_gain_q;
@@ -250,6 +252,7 @@ module ost_skew_regs #(
       block_log2_q <= BLOCK_LOG2_W'(BLOCK_LOG2_RESET);
       mu_acq_q <= MU_ACQ_RESET;
       mu_track_q <= MU_TRACK_RESET;
+      mu_bw_q <= MU_BW_RESET;
       acq_blocks_q <= ACQ_BLOCKS_RESET;
       clip_lo_q <= CLIP_LO_RESET;
       clip_hi_q <= CLIP_HI_RESET;
@@ -259,6 +262,7 @@ module ost_skew_regs #(
       lim_activity_q <= LIM_ACTIVITY_RESET;
       lim_locked_q <= LIM_LOCKED_RESET;
       lim_narrow_q <= LIM_NARROW_RESET;
+      lim_regular_q <= LIM_REGULAR_RESET;
       lim_converged_q <= LIM_CONVERGED_RESET;
       conv_blocks_q <= CONV_BLOCKS_RESET;
       clamp_gain_q <= CLAMP_GAIN_RESET;
@@ -277,6 +281,7 @@ module ost_skew_regs #(
         TARGET_LOOP_GAIN: begin
           mu_acq_q   <= pwdata[7:0];
           mu_track_q <= pwdata[15:8];
+          mu_bw_q    <= pwdata[23:16];
         end
         TARGET_ACQ_BLOCKS: acq_blocks_q <= pwdata[15:0];
         TARGET_CLIP_LEVELS: begin
@@ -290,7 +295,10 @@ module ost_skew_regs #(
         TARGET_LIM_CLIP: lim_clip_q <= pwdata[15:0];
         TARGET_LIM_ACTIVITY: lim_activity_q <= pwdata;
         TARGET_LIM_LOCKED: lim_locked_q <= pwdata[15:0];
-        TARGET_LIM_NARROW: lim_narrow_q <= pwdata[15:0];
+        TARGET_LIM_NARROW: begin
+          lim_narrow_q  <= pwdata[15:0];
+          lim_regular_q <= pwdata[31:16];
+        end
         TARGET_LIM_CONVERGED: begin
           lim_converged_q <= pwdata[15:0];
           conv_blocks_q   <= pwdata[23:16];
@@ -411,10 +419,12 @@ module ost_skew_regs #(
   assign ctrl.lim_activity = lim_activity_q;
   assign ctrl.lim_locked = lim_locked_q;
   assign ctrl.lim_narrow = lim_narrow_q;
+  assign ctrl.lim_regular = lim_regular_q;
   assign ctrl.lim_converged = lim_converged_q;
   assign ctrl.conv_blocks = conv_blocks_q;
   assign ctrl.mu_acq = mu_acq_q;
   assign ctrl.mu_track = mu_track_q;
+  assign ctrl.mu_bw = mu_bw_q;
   assign ctrl.acq_blocks = acq_blocks_q;
   assign ctrl.clamp_gain = clamp_gain_q;
   assign ctrl.clamp_delay = clamp_delay_q;
@@ -503,14 +513,14 @@ module ost_skew_regs #(
         end
         ADDR_BOUNDARY_TIMEOUT: read_value = boundary_timeout_q;
         ADDR_BLOCK_LOG2: read_value = 32'(block_log2_q);
-        ADDR_LOOP_GAIN: read_value = {16'b0, mu_track_q, mu_acq_q};
+        ADDR_LOOP_GAIN: read_value = {8'b0, mu_bw_q, mu_track_q, mu_acq_q};
         ADDR_ACQ_BLOCKS: read_value = 32'(acq_blocks_q);
         ADDR_CLIP_LEVELS: read_value = {clip_hi_q, clip_lo_q};
         ADDR_OVR_CTRL: read_value = {23'b0, overrange_enable_q, overrange_position_q};
         ADDR_LIM_CLIP: read_value = 32'(lim_clip_q);
         ADDR_LIM_ACTIVITY: read_value = lim_activity_q;
         ADDR_LIM_LOCKED: read_value = 32'(lim_locked_q);
-        ADDR_LIM_NARROW: read_value = 32'(lim_narrow_q);
+        ADDR_LIM_NARROW: read_value = {lim_regular_q, lim_narrow_q};
         ADDR_LIM_CONVERGED: read_value = {8'b0, conv_blocks_q, lim_converged_q};
         ADDR_CLAMP_GAIN: read_value = 32'(clamp_gain_q);
         ADDR_CLAMP_DELAY: read_value = 32'(clamp_delay_q);

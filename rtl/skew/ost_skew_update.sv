@@ -35,9 +35,11 @@ module ost_skew_update
   logic [31:0] lim_activity;
   logic [15:0] lim_locked;
   logic [15:0] lim_narrow;
+  logic [15:0] lim_regular;
   logic [15:0] lim_converged;
   logic [7:0] conv_blocks;
   logic [7:0] loop_gain;
+  logic [7:0] mu_bw;
   logic [PARAM_W-1:0] clamp_gain;
   logic [PARAM_W-1:0] clamp_delay;
   logic [PARAM_W-1:0] clamp_bw;
@@ -78,9 +80,11 @@ module ost_skew_update
       lim_activity <= ctrl.lim_activity;
       lim_locked <= ctrl.lim_locked;
       lim_narrow <= ctrl.lim_narrow;
+      lim_regular <= ctrl.lim_regular;
       lim_converged <= ctrl.lim_converged;
       conv_blocks <= ctrl.conv_blocks;
       loop_gain <= acquisition ? ctrl.mu_acq : ctrl.mu_track;
+      mu_bw <= ctrl.mu_bw;
       clamp_gain <= ctrl.clamp_gain;
       clamp_delay <= ctrl.clamp_delay;
       clamp_bw <= ctrl.clamp_bw;
@@ -137,8 +141,10 @@ module ost_skew_update
       .lim_activity (lim_activity),
       .lim_locked   (lim_locked),
       .lim_narrow   (lim_narrow),
+      .lim_regular  (lim_regular),
       .lim_converged(lim_converged),
       .loop_gain    (loop_gain),
+      .mu_bw        (mu_bw),
       .clamp_gain   (clamp_gain),
       .clamp_delay  (clamp_delay),
       .clamp_bw     (clamp_bw),

@@ -20,8 +20,10 @@ module ost_skew_update_engine
     input logic [31:0] lim_activity,
     input logic [15:0] lim_locked,
     input logic [15:0] lim_narrow,
+    input logic [15:0] lim_regular,
     input logic [15:0] lim_converged,
     input logic [7:0] loop_gain,
+    input logic [7:0] mu_bw,
     input logic [PARAM_W-1:0] clamp_gain,
     input logic [PARAM_W-1:0] clamp_delay,
     input logic [PARAM_W-1:0] clamp_bw,
@@ -224,6 +226,8 @@ module ost_skew_update_engine
       SET_CLAMP_DELAY: setting_value = WORD_W'(clamp_delay);
       SET_CLAMP_BW: setting_value = WORD_W'(clamp_bw);
       SET_BLOCK_LOG2: setting_value = WORD_W'(block.block_log2);
+      SET_LIM_REGULAR: setting_value = WORD_W'(lim_regular);
+      SET_MU_BW: setting_value = WORD_W'(mu_bw);
       default: setting_value = '0;
     endcase
   end

@@ -104,6 +104,8 @@ package ost_skew_update_pkg;
   localparam logic [4:0] SET_CLAMP_DELAY = 5'd7;
   localparam logic [4:0] SET_CLAMP_BW = 5'd8;
   localparam logic [4:0] SET_BLOCK_LOG2 = 5'd9;
+  localparam logic [4:0] SET_LIM_REGULAR = 5'd10;
+  localparam logic [4:0] SET_MU_BW = 5'd11;
 
   // a quotient changes sign when this bit of its array field is set and the condition holds
   localparam int unsigned DIV_FLIP = 4;

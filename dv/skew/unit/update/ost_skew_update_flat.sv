@@ -39,10 +39,12 @@ module ost_skew_update_flat
     input logic [31:0] lim_activity,
     input logic [15:0] lim_locked,
     input logic [15:0] lim_narrow,
+    input logic [15:0] lim_regular,
     input logic [15:0] lim_converged,
     input logic [7:0] conv_blocks,
     input logic [7:0] mu_acq,
     input logic [7:0] mu_track,
+    input logic [7:0] mu_bw,
     input logic [15:0] acq_blocks,
     input logic [PARAM_W-1:0] clamp_gain,
     input logic [PARAM_W-1:0] clamp_delay,
@@ -95,10 +97,12 @@ module ost_skew_update_flat
   assign ctrl_link.lim_activity = lim_activity;
   assign ctrl_link.lim_locked = lim_locked;
   assign ctrl_link.lim_narrow = lim_narrow;
+  assign ctrl_link.lim_regular = lim_regular;
   assign ctrl_link.lim_converged = lim_converged;
   assign ctrl_link.conv_blocks = conv_blocks;
   assign ctrl_link.mu_acq = mu_acq;
   assign ctrl_link.mu_track = mu_track;
+  assign ctrl_link.mu_bw = mu_bw;
   assign ctrl_link.acq_blocks = acq_blocks;
   assign ctrl_link.clamp_gain = clamp_gain;
   assign ctrl_link.clamp_delay = clamp_delay;

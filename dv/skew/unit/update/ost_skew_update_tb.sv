@@ -62,10 +62,12 @@ module ost_skew_update_tb;
     int lim_activity,
     int lim_locked,
     int lim_narrow,
+    int lim_regular,
     int lim_converged,
     int conv_blocks,
     int mu_acq,
     int mu_track,
+    int mu_bw,
     int acq_blocks,
     int clamp_gain,
     int clamp_delay,
@@ -159,15 +161,32 @@ module ost_skew_update_tb;
     end
   end
 
+  // the longest engine run, from the statistics to its result
+  longint unsigned engine_start = 0;
+  longint unsigned engine_longest = 0;
+  logic engine_ready_before = 1'b0;
+
+  always @(posedge clk) begin
+    if (u_dut.u_engine.start) begin
+      engine_start = cycle;
+    end
+    if (u_dut.engine_ready && !engine_ready_before && cycle - engine_start > engine_longest) begin
+      engine_longest = cycle - engine_start;
+    end
+    engine_ready_before = u_dut.engine_ready;
+  end
+
   // bench settings
   int lim_clip;
   int lim_activity;
   int lim_locked;
   int lim_narrow;
+  int lim_regular;
   int lim_converged;
   int conv_blocks;
   int mu_acq;
   int mu_track;
+  int mu_bw;
   int acq_blocks;
   int clamp_limit[3];
 
@@ -176,17 +195,19 @@ module ost_skew_update_tb;
     ctrl_link.lim_activity = 32'(lim_activity);
     ctrl_link.lim_locked = 16'(lim_locked);
     ctrl_link.lim_narrow = 16'(lim_narrow);
+    ctrl_link.lim_regular = 16'(lim_regular);
     ctrl_link.lim_converged = 16'(lim_converged);
     ctrl_link.conv_blocks = 8'(conv_blocks);
     ctrl_link.mu_acq = 8'(mu_acq);
     ctrl_link.mu_track = 8'(mu_track);
+    ctrl_link.mu_bw = 8'(mu_bw);
     ctrl_link.acq_blocks = 16'(acq_blocks);
     ctrl_link.clamp_gain = 16'(clamp_limit[0]);
     ctrl_link.clamp_delay = 16'(clamp_limit[1]);
     ctrl_link.clamp_bw = 16'(clamp_limit[2]);
-    model_set_settings(lim_clip, lim_activity, lim_locked, lim_narrow, lim_converged, conv_blocks,
-                       mu_acq, mu_track, acq_blocks, clamp_limit[0], clamp_limit[1],
-                       clamp_limit[2]);
+    model_set_settings(lim_clip, lim_activity, lim_locked, lim_narrow, lim_regular, lim_converged,
+                       conv_blocks, mu_acq, mu_track, mu_bw, acq_blocks, clamp_limit[0],
+                       clamp_limit[1], clamp_limit[2]);
   endtask
 
   task automatic default_settings();
@@ -194,10 +215,12 @@ module ost_skew_update_tb;
     lim_activity = LIM_ACTIVITY_RESET;
     lim_locked = LIM_LOCKED_RESET;
     lim_narrow = LIM_NARROW_RESET;
+    lim_regular = LIM_REGULAR_RESET;
     lim_converged = LIM_CONVERGED_RESET;
     conv_blocks = CONV_BLOCKS_RESET;
     mu_acq = MU_ACQ_RESET;
     mu_track = MU_TRACK_RESET;
+    mu_bw = MU_BW_RESET;
     acq_blocks = ACQ_BLOCKS_RESET;
     clamp_limit[0] = CLAMP_GAIN_RESET;
     clamp_limit[1] = CLAMP_DELAY_RESET;
@@ -270,10 +293,12 @@ module ost_skew_update_tb;
     ctrl_link.lim_activity = ~ctrl_link.lim_activity;
     ctrl_link.lim_locked = ctrl_link.lim_locked + 16'd1000;
     ctrl_link.lim_narrow = ~ctrl_link.lim_narrow;
+    ctrl_link.lim_regular = ctrl_link.lim_regular ^ 16'h5A5A;
     ctrl_link.lim_converged = ctrl_link.lim_converged ^ 16'h00FF;
     ctrl_link.conv_blocks = ctrl_link.conv_blocks + 8'd3;
     ctrl_link.mu_acq = ~ctrl_link.mu_acq;
     ctrl_link.mu_track = ~ctrl_link.mu_track;
+    ctrl_link.mu_bw = ctrl_link.mu_bw + 8'd77;
     ctrl_link.clamp_gain = ctrl_link.clamp_gain >> 2;
     ctrl_link.clamp_delay = ctrl_link.clamp_delay >> 3;
     ctrl_link.clamp_bw = ctrl_link.clamp_bw >> 1;
@@ -439,11 +464,38 @@ module ost_skew_update_tb;
     @(negedge clk);
   endtask
 
+  // The regularization and the bandwidth's loop gain drawn at random, a quarter of the draws with
+  // no regularization and the bandwidth on the scheduled loop gain, which is the law without them.
+  task automatic random_bandwidth_settings();
+    int choice;
+    choice = $urandom_range(3);
+    unique case (choice)
+      0: begin
+        lim_regular = 0;
+        mu_bw = (model_state(0) < acq_blocks) ? mu_acq : mu_track;
+      end
+      1: begin
+        lim_regular = $urandom_range(16'hFFFF);
+        mu_bw = $urandom_range(8'hFF);
+      end
+      2: begin
+        lim_regular = $urandom_range(16'h2000);
+        mu_bw = $urandom_range(16);
+      end
+      default: begin
+        lim_regular = LIM_REGULAR_RESET;
+        mu_bw = MU_BW_RESET;
+      end
+    endcase
+    apply_settings();
+  endtask
+
   // scenarios
   task automatic random_blocks(int count);
     for (int block_index = 0; block_index < count; block_index++) begin
       int block_log2;
       block_log2 = $urandom_range(BLOCK_LOG2_MAX, BLOCK_LOG2_MIN);
+      random_bandwidth_settings();
       model_random_stats(block_log2, $urandom_range(20000, 2), $urandom_range(3000),
                          ($urandom_range(4) == 0) ? $urandom_range(40) : 0, ($urandom_range(4
                          ) == 0) ? $urandom_range(100000) : 0);
@@ -452,6 +504,7 @@ module ost_skew_update_tb;
       end
       run_block(block_log2, CAUSE_NONE, 0);
     end
+    default_settings();
   endtask
 
   task automatic abandon_blocks();
@@ -548,6 +601,29 @@ module ost_skew_update_tb;
       apply_settings();
       model_plant_stats((block_index % 5 == 4) ? 5 : 0, seed, BLOCK_LOG2_MIN + block_index % 3);
       run_block(BLOCK_LOG2_MIN + block_index % 3, CAUSE_NONE, 0);
+    end
+    default_settings();
+  endtask
+
+  // The regularization from none to its largest value and the bandwidth's loop gain from none to
+  // its largest, on the acceptance input, with the bandwidth updated in at least one block.
+  task automatic regular_blocks(int seed);
+    int regular[4] = '{0, 1, LIM_REGULAR_RESET, 16'hFFFF};
+    int gain[4] = '{-1, 0, MU_BW_RESET, 255};
+    int updated;
+    updated = 0;
+    foreach (regular[i]) begin
+      lim_narrow = 256;
+      lim_regular = regular[i];
+      mu_bw = (gain[i] < 0) ? ((model_state(0) < acq_blocks) ? mu_acq : mu_track) : gain[i];
+      apply_settings();
+      model_plant_stats(0, seed + 20 + i, BLOCK_LOG2_MIN);
+      if (model_run(BLOCK_LOG2_MIN) == CODE_UPDATED) updated++;
+      run_block(BLOCK_LOG2_MIN, CAUSE_NONE, 0);
+    end
+    if (updated == 0) begin
+      $error("no regularized block updated the bandwidth");
+      errors++;
     end
     default_settings();
   endtask
@@ -651,6 +727,7 @@ module ost_skew_update_tb;
     @(negedge clk);
 
     plant_blocks(seed);
+    regular_blocks(seed);
     two_tone_blocks(seed);
     limit_blocks();
     locked_tone_blocks(seed);
@@ -660,8 +737,8 @@ module ost_skew_update_tb;
     zero_divisor_blocks();
     schedule_blocks();
 
-    $display("update bench: %0d results, %0d loads, codes %p", results_seen, loads_seen,
-             code_count);
+    $display("update bench: %0d results, %0d loads, codes %p, longest engine run %0d cycles",
+             results_seen, loads_seen, code_count, engine_longest);
     if (errors != 0 || loads_seen == 0) begin
       $error("update bench failed with %0d errors", errors);
     end else begin

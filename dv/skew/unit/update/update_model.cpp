@@ -381,17 +381,20 @@ void model_set_live(int kind, int slot, int value) {
 int model_get_live(int kind, int slot) { return bench.live.kind(kind)[slot]; }
 
 void model_set_settings(int lim_clip, int lim_activity, int lim_locked, int lim_narrow,
-                        int lim_converged, int conv_blocks, int mu_acq, int mu_track,
-                        int acq_blocks, int clamp_gain, int clamp_delay, int clamp_bw) {
+                        int lim_regular, int lim_converged, int conv_blocks, int mu_acq,
+                        int mu_track, int mu_bw, int acq_blocks, int clamp_gain, int clamp_delay,
+                        int clamp_bw) {
   UpdateSettings& u = bench.settings;
   u.lim_clip = static_cast<uint32_t>(lim_clip);
   u.lim_activity = static_cast<uint32_t>(lim_activity);
   u.lim_locked = static_cast<uint32_t>(lim_locked);
   u.lim_narrow = static_cast<uint32_t>(lim_narrow);
+  u.lim_regular = static_cast<uint32_t>(lim_regular);
   u.lim_converged = static_cast<uint32_t>(lim_converged);
   u.conv_blocks = static_cast<uint32_t>(conv_blocks);
   u.mu_acq = static_cast<uint32_t>(mu_acq);
   u.mu_track = static_cast<uint32_t>(mu_track);
+  u.mu_bw = static_cast<uint32_t>(mu_bw);
   u.acq_blocks = static_cast<uint32_t>(acq_blocks);
   u.clamp_gain = static_cast<uint32_t>(clamp_gain);
   u.clamp_delay = static_cast<uint32_t>(clamp_delay);
