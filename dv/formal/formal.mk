@@ -4,10 +4,10 @@ FORMAL_BUILD := $(BUILD)/formal
 # the scheduler's progress task takes up to 10 minutes on a loaded machine
 FORMAL_TIMEOUT ?= 1800
 FORMAL_KNOWN_FAILURES := $(FORMAL_DIR)/known_failures.txt
-FORMAL_PROOFS := seq:progress feed:clear_read path:lookup path:commit path:select path:spare \
-  path:reads path:waits path:cover hist:count hist:wait hist:cover hist_sum:sum \
-  seq:handshake seq:order seq:commands seq:cover seq:cover_commands \
-  feed:guard feed:taps feed:cover
+# longest first, so that the short proofs fill the other job slots beside the progress proof
+FORMAL_PROOFS := seq:progress hist_sum:sum feed:clear_read hist:wait feed:cover seq:handshake \
+  feed:guard hist:cover path:cover path:lookup seq:order seq:commands seq:cover path:commit \
+  seq:cover_commands hist:count path:reads path:spare path:waits feed:taps path:select
 FORMAL_RUNS := $(subst :,-,$(FORMAL_PROOFS))
 
 .PHONY: formal
