@@ -375,10 +375,13 @@ UpdateResult update(const Config& config, const BlockStats& stats, int block_log
       trace.f_re[nu] = f_re;
       trace.f_im[nu] = f_im;
 
-      // reciprocal of the response through the divider, normalized to 32 bits
-      const int64_t response = response_power[nu];
-      const int length = bit_length(static_cast<uint64_t>(response));
-      const int64_t normal = length > 32 ? response >> (length - 32) : response << (32 - length);
+      // reciprocal of the regularized response through the divider, normalized to 32 bits
+      const uint64_t response = static_cast<uint64_t>(response_power[nu]) +
+                                (static_cast<uint64_t>(settings.lim_regular) * settings.lim_regular << 16);
+      trace.regularized[nu] = static_cast<int64_t>(response);
+      const int length = bit_length(response);
+      const int64_t normal =
+          static_cast<int64_t>(length > 32 ? response >> (length - 32) : response << (32 - length));
       const int64_t reciprocal = ratio(int64_t{1} << 31, normal);
       const int shift = length - (kGroupFrac + 1);
       const int64_t inverse_re =
@@ -453,6 +456,7 @@ UpdateResult update(const Config& config, const BlockStats& stats, int block_log
   // loop gain, zero mean, clamp
   result.code = narrow ? Code::Narrowband : Code::Updated;
   trace.mu = state.used_blocks < settings.acq_blocks ? settings.mu_acq : settings.mu_track;
+  trace.mu_bw = settings.mu_bw;
   const std::array<int64_t, kKinds> clamp_limit = {
       std::min<int64_t>(settings.clamp_gain, kParamMax),
       std::min<int64_t>(settings.clamp_delay, kParamMax),
@@ -465,8 +469,9 @@ UpdateResult update(const Config& config, const BlockStats& stats, int block_log
     for (int s = 0; s < slots; ++s) {
       const int64_t raw = clamp32(-static_cast<int128>((*residual[k])[s]));
       trace.residual[k][s] = (*residual[k])[s];
+      const uint32_t mu = k == 2 ? trace.mu_bw : trace.mu;
       const int64_t step =
-          static_cast<int64_t>(round128(static_cast<int128>(raw) * trace.mu, 8 + kStepShift[k]));
+          static_cast<int64_t>(round128(static_cast<int128>(raw) * mu, 8 + kStepShift[k]));
       trace.step[k][s] = step;
       sum += step;
     }

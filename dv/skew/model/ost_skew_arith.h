@@ -93,10 +93,12 @@ struct UpdateSettings {
   uint32_t lim_activity = 256;
   uint32_t lim_locked = 0x0300;
   uint32_t lim_narrow = 0x0100;
+  uint32_t lim_regular = 0x051F;
   uint32_t lim_converged = 256;
   uint32_t conv_blocks = 8;
   uint32_t mu_acq = 128;
   uint32_t mu_track = 2;
+  uint32_t mu_bw = 2;
   uint32_t acq_blocks = 64;
   uint32_t clamp_gain = 0x7FFF;
   uint32_t clamp_delay = 0x7FFF;
@@ -153,6 +155,7 @@ struct UpdateTrace {
   std::array<int64_t, kMaxSlots> free_of_delay{};  // f(s)
   std::array<int64_t, kMaxSlots / 2 + 1> f_re{};
   std::array<int64_t, kMaxSlots / 2 + 1> f_im{};
+  std::array<int64_t, kMaxSlots / 2 + 1> regularized{};  // D(v)
   std::array<int64_t, kMaxSlots / 2 + 1> reciprocal{};  // R(v)
   std::array<int64_t, kMaxSlots / 2 + 1> inverse_re{};  // H(v)
   std::array<int64_t, kMaxSlots / 2 + 1> inverse_im{};
@@ -165,6 +168,7 @@ struct UpdateTrace {
 
   // steps in parameter LSB: after the loop gain, the mean, after the mean is removed
   uint32_t mu = 0;
+  uint32_t mu_bw = 0;
   std::array<std::array<int64_t, kMaxSlots>, kKinds> step{};
   std::array<int64_t, kKinds> step_mean{};
   std::array<std::array<int64_t, kMaxSlots>, kKinds> centred_step{};

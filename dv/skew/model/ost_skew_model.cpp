@@ -38,14 +38,14 @@ void Model::reset() {
   ctrl_policy_ = false;
   boundary_timeout_ = 0;
   block_log2_ = 16;
-  loop_gain_ = 0x0280;
+  loop_gain_ = 0x00020280;
   acq_blocks_ = 64;
   clip_levels_ = 0xFFF0000F;
   ovr_ctrl_ = 0;
   lim_clip_ = 0x0010;
   lim_activity_ = 256;
   lim_locked_ = 0x0300;
-  lim_narrow_ = 0x0100;
+  lim_narrow_ = 0x051F0100;
   lim_converged_ = 0x00080100;
   clamp_gain_ = 0x7FFF;
   clamp_delay_ = 0x7FFF;
@@ -97,10 +97,12 @@ UpdateSettings Model::settings() const {
   s.lim_activity = lim_activity_;
   s.lim_locked = lim_locked_ & 0xFFFF;
   s.lim_narrow = lim_narrow_ & 0xFFFF;
+  s.lim_regular = lim_narrow_ >> 16;
   s.lim_converged = lim_converged_ & 0xFFFF;
   s.conv_blocks = (lim_converged_ >> 16) & 0xFF;
   s.mu_acq = loop_gain_ & 0xFF;
   s.mu_track = (loop_gain_ >> 8) & 0xFF;
+  s.mu_bw = (loop_gain_ >> 16) & 0xFF;
   s.acq_blocks = acq_blocks_ & 0xFFFF;
   s.clamp_gain = clamp_gain_ & 0xFFFF;
   s.clamp_delay = clamp_delay_ & 0xFFFF;
@@ -330,7 +332,7 @@ void Model::apply_write(uint32_t addr, uint32_t wdata, uint32_t events) {
       block_log2_ = wdata & 0x1F;
       break;
     case kRegLoopGain:
-      loop_gain_ = wdata & 0xFFFF;
+      loop_gain_ = wdata & 0xFFFFFF;
       break;
     case kRegAcqBlocks:
       acq_blocks_ = wdata & 0xFFFF;
@@ -351,7 +353,7 @@ void Model::apply_write(uint32_t addr, uint32_t wdata, uint32_t events) {
       lim_locked_ = wdata & 0xFFFF;
       break;
     case kRegLimNarrow:
-      lim_narrow_ = wdata & 0xFFFF;
+      lim_narrow_ = wdata;
       break;
     case kRegLimConverged:
       lim_converged_ = wdata & 0xFFFFFF;

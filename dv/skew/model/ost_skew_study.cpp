@@ -191,8 +191,10 @@ UpdateSettings settings_from_options() {
   UpdateSettings settings;
   settings.mu_acq = static_cast<uint32_t>(option("mu_acq", settings.mu_acq));
   settings.mu_track = static_cast<uint32_t>(option("mu_track", settings.mu_track));
+  settings.mu_bw = static_cast<uint32_t>(option("mu_bw", settings.mu_bw));
   settings.acq_blocks = static_cast<uint32_t>(option("acq_blocks", settings.acq_blocks));
   settings.lim_narrow = static_cast<uint32_t>(option("lim_narrow", settings.lim_narrow));
+  settings.lim_regular = static_cast<uint32_t>(option("lim_regular", settings.lim_regular));
   settings.lim_locked = static_cast<uint32_t>(option("lim_locked", settings.lim_locked));
   settings.lim_activity = static_cast<uint32_t>(option("lim_activity", settings.lim_activity));
   settings.lim_clip = static_cast<uint32_t>(option("lim_clip", settings.lim_clip));
