@@ -40,37 +40,46 @@ reset_check_run = $(SYNTH) reset-check $(addprefix --lib ,$(SLOW_CELL_LIBS)) \
 # layout: the stock flow with the router in place of OpenROAD, from the synthesized netlist. The
 # netlist and constraints are copied in as the flow's synthesis results, and -o keeps the flow from
 # synthesizing again. The floorplan hook has the virtual clock of the port delays follow the
-# latency of the clock tree from then on.
+# latency of the clock tree from then on. The config, constraints, nickname and work folder are the
+# INL engine's unless a target sets them, and PNR_CLEAR names exported variables that the flow must
+# not inherit from the Makefile.
 PNR_CORES ?= 3
+PNR_CONFIG = $(abspath syn/config.mk)
+PNR_SDC = $(SDC_FILE)
+PNR_NICKNAME = $(DESIGN_NICKNAME)
+PNR_CLEAR =
 PNR_WORK = $(abspath $(BUILD))/pnr
-PNR_RESULTS = $(PNR_WORK)/results/$(PLATFORM)/$(DESIGN_NICKNAME)/base
-PNR_REPORTS = $(PNR_WORK)/reports/$(PLATFORM)/$(DESIGN_NICKNAME)/base
+PNR_RESULTS = $(PNR_WORK)/results/$(PLATFORM)/$(PNR_NICKNAME)/base
+PNR_REPORTS = $(PNR_WORK)/reports/$(PLATFORM)/$(PNR_NICKNAME)/base
 PNR_STAGE ?= finish
 
 pnr_run = rm -rf $(PNR_WORK) && mkdir -p $(PNR_RESULTS) && \
-  cp -p $(1) $(PNR_RESULTS)/1_2_yosys.v && cp -p $(SDC_FILE) $(PNR_RESULTS)/1_2_yosys.sdc && \
-  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+  cp -p $(1) $(PNR_RESULTS)/1_2_yosys.v && cp -p $(PNR_SDC) $(PNR_RESULTS)/1_2_yosys.sdc && \
+  $(if $(PNR_CLEAR),env $(addprefix -u ,$(PNR_CLEAR))) \
+  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
     FLOW_HOME=$(FLOW_HOME) WORK_HOME=$(PNR_WORK) OPENROAD_EXE=$$(command -v $(PNR)) \
     NUM_CORES=$(PNR_CORES) POST_FLOORPLAN_TCL=$(abspath tools/hooks/floorplan.tcl) \
     -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc $(PNR_STAGE) > $(PNR_WORK)/flow.log 2>&1 || { tail -n 30 $(PNR_WORK)/flow.log; false; }
 
-# equivalence_run: netlist, work dir. The reference is the RTL as written, with the macros compared at
-# their pins, and the synthesis stages guide the search.
+# equivalence_run: netlist, work dir, and for another block its top, file list and synthesis
+# folder. The reference is the RTL as written, with the macros compared at their pins, and the
+# synthesis stages guide the search.
 EQCHECK_WALL ?= 3600
 EQCHECK_LIBS = $(SLOW_CELL_LIBS) $(ADDITIONAL_LIBS)
 equivalence_run = rm -rf $(2) && mkdir -p $(2)/in && \
-  $(SYNTH) ref --top ost_top $(addprefix --lib ,$(EQCHECK_LIBS)) $(addprefix --blackbox ,$(MACROS)) \
+  $(SYNTH) ref --top $(or $(3),ost_top) $(addprefix --lib ,$(EQCHECK_LIBS)) $(addprefix --blackbox ,$(MACROS)) \
     --ignore-assertions --findings $(2)/in/findings.txt -o $(2)/in/ref.v \
-    $(shell sed -e 's,//.*,,' $(RTL_LIST)) > $(2)/ref.log 2>&1 || { cat $(2)/ref.log; false; } && \
-  cp $(1) $(2)/in/net.v && cp -r $(BUILD)/synth/stages $(2)/in/stages && \
-  tools/eqcheck_job $(EQCHECK_WALL) $(EQCHECK_LIBS) > $(2)/job.yaml && \
+    $(shell sed -e 's,//.*,,' $(or $(4),$(RTL_LIST))) > $(2)/ref.log 2>&1 || { cat $(2)/ref.log; false; } && \
+  cp $(1) $(2)/in/net.v && cp -r $(or $(5),$(BUILD)/synth)/stages $(2)/in/stages && \
+  tools/eqcheck_job $(EQCHECK_WALL) $(or $(3),ost_top) $(EQCHECK_LIBS) > $(2)/job.yaml && \
   cd $(2) && { $(EQCHECK) --config job.yaml > eqcheck.out 2>&1 && status=0 || status=$$?; } && \
   { grep -h "Verdict" eqcheck.out || tail -n 5 eqcheck.out; } && exit $$status
 
-# gate_sim_run: netlist, build dir, top, file lists, C++ sources, seed, plusargs. Registers start
-# unknown, with the platform's cell models and no timing.
+# gate_sim_run: netlist, build dir, top, file lists, C++ sources, seed, plusargs, and the packages
+# that the testbench imports (ost_pkg when left out). Registers start unknown, with the platform's
+# cell models and no timing.
 GATE_CELL_MODELS = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
   $(PLATFORM_DIR)/verilog/stdcell/empty.v
 gate_sim_run = mkdir -p $(2) && \
-  $(SIM) sim rtl/ost_pkg.sv $(1) $(GATE_CELL_MODELS) $(addprefix -f ,$(4)) $(5) --top $(3) --seed $(6) \
-    -nospecify -D OST_NETLIST $(7) > $(2)/sim.log 2>&1 || { tail -n 30 $(2)/sim.log; false; }
+  $(SIM) sim $(or $(8),rtl/ost_pkg.sv) $(1) $(GATE_CELL_MODELS) $(addprefix -f ,$(4)) $(5) --top $(3) --seed $(6) \
+    -nospecify -D OST_NETLIST $(SIM_FLAGS) $(7) > $(2)/sim.log 2>&1 || { tail -n 30 $(2)/sim.log; false; }
