@@ -179,9 +179,17 @@ $(BUILD)/test/%/status: FORCE
 	echo "$$result $$(( $$(date +%s) - start ))" > $@; \
 	echo "$$result $*"
 
+# The longest tests start first, so that the run does not end on one of them. The order is by wall
+# clock in make test, which each status file records; the report keeps the list order.
+TEST_LONGEST := commits_200.2 skew-test-bandwidth_mismatch skew-test-convergence skew-test-convergence.noise \
+  abs_acceptance skew-test-hold_narrowband commits_200.3 skew-test-hold_narrowband_adapted abs_refusals \
+  abs_review_offset commits_200 abs_refusals.14 commits_200.26 abs_refusals.2 skew-test-commits_200.2 \
+  skew-test-commits_200 unit-solve spurs
+TEST_ORDER = $(foreach name,$(TEST_LONGEST),$(filter $(name),$(ALL_TESTS))) $(filter-out $(TEST_LONGEST),$(ALL_TESTS))
+
 test:
 	@rm -rf $(BUILD)/test
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(foreach name,$(ALL_TESTS),$(BUILD)/test/$(name)/status)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(foreach name,$(TEST_ORDER),$(BUILD)/test/$(name)/status)
 	@cat $(wildcard $(KNOWN_FAILURES)) > $(BUILD)/test/known_failures.txt
 	@scripts/test_summary $(BUILD)/test $(BUILD)/test/known_failures.txt $(ALL_TESTS)
 
