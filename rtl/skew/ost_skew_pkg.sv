@@ -149,7 +149,7 @@ package ost_skew_pkg;
   localparam logic [15:0] CLIP_HI_RESET = 16'hFFF0;
   localparam logic [15:0] LIM_CLIP_RESET = 16'h0010;
   localparam logic [31:0] LIM_ACTIVITY_RESET = 32'd256;
-  localparam logic [15:0] LIM_LOCKED_RESET = 16'h0300;
+  localparam logic [15:0] LIM_LOCKED_RESET = 16'h0500;
   localparam logic [15:0] LIM_NARROW_RESET = 16'h0100;
   localparam logic [15:0] LIM_REGULAR_RESET = 16'h051F;
   localparam logic [15:0] LIM_CONVERGED_RESET = 16'd256;

@@ -91,7 +91,7 @@ enum class Code {
 struct UpdateSettings {
   uint32_t lim_clip = 0x0010;
   uint32_t lim_activity = 256;
-  uint32_t lim_locked = 0x0300;
+  uint32_t lim_locked = 0x0500;
   uint32_t lim_narrow = 0x0100;
   uint32_t lim_regular = 0x051F;
   uint32_t lim_converged = 256;

@@ -44,7 +44,7 @@ void Model::reset() {
   ovr_ctrl_ = 0;
   lim_clip_ = 0x0010;
   lim_activity_ = 256;
-  lim_locked_ = 0x0300;
+  lim_locked_ = 0x0500;
   lim_narrow_ = 0x051F0100;
   lim_converged_ = 0x00080100;
   clamp_gain_ = 0x7FFF;

@@ -206,7 +206,7 @@ task automatic test_params_update();
   acceptance_plant(skew_plant_dbfs(-12.0));
   stream_on = 1'b1;
   reg_write(ADDR_BLOCK_LOG2, BLOCK_LOG2_MIN);
-  reg_write(ADDR_LOOP_GAIN, 32'h8080);
+  reg_write(ADDR_LOOP_GAIN, 32'h0080_8080);
   reg_write(ADDR_CTRL, CTRL_ADAPT);
   commits = skew_model_query(QUERY_COMMITS);
   wait_model(QUERY_COMMITS, commits + 4, 4 * ((1 << BLOCK_LOG2_MIN) + UPDATE_LATENCY + 64),
@@ -364,18 +364,22 @@ task automatic adaptation_plant();
   note({"adaptation input ", input_name});
 endtask
 
-// Shortened acceptance: 2^21 words instead of 2^26, in blocks of 2^12 words instead of the default
-// 2^16. The spurs must still meet the limit.
+// Shortened acceptance: by default 2^21 words instead of 2^26, in blocks of 2^12 words instead of
+// the default 2^16; +words and +block_log2 change both. The spurs must still meet the limit. On
+// band-limited noise the information a word carries about the bandwidth is fixed by the input, so
+// its run keeps the default blocks and takes 2^24 words.
 task automatic test_convergence();
   longint words;
   real level_off;
   real level_on;
   real worst_before;
   real worst_after;
+  int block_log2;
   if (!$value$plusargs("words=%d", words)) words = 1 << 21;
+  if (!$value$plusargs("block_log2=%d", block_log2)) block_log2 = BLOCK_LOG2_MIN;
   adaptation_plant();
   stream_on = 1'b1;
-  reg_write(ADDR_BLOCK_LOG2, BLOCK_LOG2_MIN);
+  reg_write(ADDR_BLOCK_LOG2, 32'(block_log2));
   reg_write(ADDR_CTRL, CTRL_ADAPT);
   wait_cycles(words);
   reg_write(ADDR_CTRL, 0);

@@ -23,7 +23,11 @@ task automatic test_bandwidth_mismatch();
   pattern = BANDWIDTH_ERROR * real'(1 << 17);
   for (int slot = 0; slot < SLOTS; slot++)
     skew_plant_set_lane(slot, 0.0, slot % 2 == 0 ? BANDWIDTH_ERROR : -BANDWIDTH_ERROR, 0.0);
+  // The bandwidth steps on the acquisition gain without regularization (REGULAR cleared by this
+  // write), because the case checks where the bandwidth settles on the multitone, not how fast the
+  // reset gains take it there.
   reg_write(ADDR_LIM_NARROW, LIM_NARROW_MULTITONE);
+  reg_write(ADDR_LOOP_GAIN, 32'h0080_0280);
   skew_plant_noise(0.5);
   skew_plant_clear_tones();
   skew_plant_add_multitone(0.02, 0.4, skew_plant_dbfs(-12.0), 48);

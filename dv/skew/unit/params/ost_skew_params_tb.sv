@@ -346,14 +346,14 @@ module ost_skew_params_tb #(
     m_policy = 1'b0;
     m_timeout = '0;
     m_block_log2 = 16;
-    m_loop_gain = 32'h0280;
+    m_loop_gain = 32'h0002_0280;
     m_acq_blocks = 64;
     m_clip_levels = 32'hFFF0_000F;
     m_ovr_ctrl = '0;
     m_lim_clip = 32'h10;
     m_lim_activity = 256;
-    m_lim_locked = 32'h300;
-    m_lim_narrow = 32'h0100;
+    m_lim_locked = 32'h500;
+    m_lim_narrow = 32'h051F_0100;
     m_lim_converged = 32'h0008_0100;
     m_clamp_gain = 32'h7FFF;
     m_clamp_delay = 32'h7FFF;
@@ -607,13 +607,15 @@ module ost_skew_params_tb #(
       check(ctrl_link.restart == m_restart, "restart not in the command cycle");
       check(
           32'(ctrl_link.block_log2) == m_block_log2 && ctrl_link.mu_acq == m_loop_gain[7:0] &&
-            ctrl_link.mu_track == m_loop_gain[15:8] && ctrl_link.acq_blocks == m_acq_blocks[15:0] &&
+            ctrl_link.mu_track == m_loop_gain[15:8] && ctrl_link.mu_bw == m_loop_gain[23:16] &&
+            ctrl_link.acq_blocks == m_acq_blocks[15:0] &&
             {ctrl_link.clip_hi, ctrl_link.clip_lo} == m_clip_levels &&
             ctrl_link.overrange_position == m_ovr_ctrl[7:0] &&
             ctrl_link.overrange_enable == m_ovr_ctrl[8] && ctrl_link.lim_clip == m_lim_clip[15:0] &&
             ctrl_link.lim_activity == m_lim_activity &&
             ctrl_link.lim_locked == m_lim_locked[15:0] &&
             ctrl_link.lim_narrow == m_lim_narrow[15:0] &&
+            ctrl_link.lim_regular == m_lim_narrow[31:16] &&
             ctrl_link.lim_converged == m_lim_converged[15:0] &&
             ctrl_link.conv_blocks == m_lim_converged[23:16] &&
             ctrl_link.clamp_gain == m_clamp_gain[15:0] &&
@@ -763,14 +765,14 @@ module ost_skew_params_tb #(
             end
             'h008: m_timeout = pwdata;
             'h00C: m_block_log2 = pwdata;
-            'h010: m_loop_gain = {16'b0, pwdata[15:0]};
+            'h010: m_loop_gain = {8'b0, pwdata[23:0]};
             'h014: m_acq_blocks = {16'b0, pwdata[15:0]};
             'h018: m_clip_levels = pwdata;
             'h01C: m_ovr_ctrl = {23'b0, pwdata[8:0]};
             'h020: m_lim_clip = {16'b0, pwdata[15:0]};
             'h024: m_lim_activity = pwdata;
             'h028: m_lim_locked = {16'b0, pwdata[15:0]};
-            'h02C: m_lim_narrow = {16'b0, pwdata[15:0]};
+            'h02C: m_lim_narrow = pwdata;
             'h030: m_lim_converged = {8'b0, pwdata[23:0]};
             'h034: m_clamp_gain = {16'b0, pwdata[15:0]};
             'h038: m_clamp_delay = {16'b0, pwdata[15:0]};
