@@ -380,11 +380,11 @@ void print_cases() {
   const char* kinds[] = {"gain", "delay", "bw"};
   for (int kind = 0; kind < kKinds; ++kind)
     for (int nu = 1; nu <= kSlots / 2; ++nu)
-      std::printf("pattern_%s_%d adapt plant=pattern kind=%d nu=%d converge=1\n", kinds[kind], nu,
-                  kind, nu);
+      std::printf("pattern_%s_%d adapt plant=pattern kind=%d nu=%d words_log2=26 converge=1\n",
+                  kinds[kind], nu, kind, nu);
   for (int seed = 101; seed <= 104; ++seed)
-    std::printf("mixed_%d adapt seed=%d converge=1\n", seed, seed);
-  std::printf("bandwidth_alone adapt seed=105 skew=0 gain=0 converge=1\n");
+    std::printf("mixed_%d adapt seed=%d words_log2=26 converge=1\n", seed, seed);
+  std::printf("bandwidth_alone adapt seed=105 skew=0 gain=0 words_log2=26 converge=1\n");
 
   const char* inputs[] = {"flat05_45", "flat10_40", "two_tones"};
   for (const char* input : inputs) {
@@ -529,7 +529,7 @@ int main(int argc, char** argv) {
   if (mode == "hold") {
     plant.set_tones(acceptance);
     Loop loop(plant, settings, block_log2);
-    loop.run(words_option("converge_log2", 24));
+    loop.run(words_option("converge_log2", 26));
     print_report("converged", loop, ideal);
 
     std::vector<Tone> tones;
