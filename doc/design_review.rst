@@ -251,3 +251,53 @@ stopping adaptation during an update, the cycle that judges a pending write, whe
 an update are sampled, a pulse on a fenced word, the statistics window after an abandoned update,
 when BLOCK_DONE and the counters count, the convergence count, words in flight at reset, the cycle a
 read samples, the BLOCK_LOG2 range check and the unmapped offsets.
+
+Review of the update law on noise
+---------------------------------
+
+The skew calibrator adapted on the random multitone but not on band-limited noise. The cause was
+found on the bit-exact model (N1 to N3), the law was changed to a regularized bandwidth inverse with
+a loop gain of its own, and the changed numerics were reviewed by one reviewer who had only the
+requirements and the changed numerics (V1 to V3). The reviewer compared the old and the new law run
+for run on the model.
+
+=== ================================================================ ======== ================================================ ==========================================
+#   Failing case                                                     Severity Fix                                              Covered by
+=== ================================================================ ======== ================================================ ==========================================
+N1  On band-limited noise from 0.02 to 0.4 fs a single block's       High     The bandwidth of pattern v through the           skew-study noise02_40 (2^26 words,
+    bandwidth estimate of the weakly observed patterns was noise:             regularized inverse conj(F) / (abs(F)^2 +        converging), the other noise bands and
+    the lag products scatter by about 0.002 of a pattern's                    lambda^2), ``LIM_NARROW.REGULAR``, and the        their hold cases; ``convergence.noise``;
+    amplitude a block against a response of 0.005 a unit of                   bandwidth steps on ``LOOP_GAIN.MU_BW`` at every  ``make skew-acceptance SKEW_INPUT=noise``;
+    mismatch. The exact inverse put up to 0.4 a block into the set            block.                                           ``make skew-margin SKEW_INPUT=noise``
+    at the acquisition gain, one bandwidth reached its clamp, the
+    gain residual that carried it held blocks as LOCKED, and the
+    largest spur ended at -42.6 dBc against -47.3 dBc off.
+N2  The study's noise input was a comb of 256 random tones. Its      Medium   Band-limited Gaussian noise in the plant, each   ``make skew-plant-check``; the comb kept
+    tone pairs near a multiple of fs/16 leave a fixed slot pattern            sub-ADC taking one process through its own       as skew-study comb256_02_40
+    that noise does not (a pattern-6 residual of 0.0034 repeated              response and instant.
+    block after block), so the study misread the failure.
+N3  The LOCKED chi-square assumed 15 equal degrees of freedom. On    Medium   ``LIM_LOCKED`` resets to 0x0500 (X above 80),   skew-study noise02_20 and
+    noise from 0.02 to 0.2 fs only the 6 slot patterns whose                  with the reason in the numerics.                 hold_noise02_20, each below 1 block in
+    frequencies fall in the band carry power, and 2.1% of its blocks                                                           100 held as LOCKED
+    were held.
+V1  Bandwidth acquisition on the multitone is far slower than with   High     None in the law. On noise the information about  skew-study pattern_bw_1 to pattern_bw_8,
+    the old law (time constants of 220 to 2,200 blocks against 2):            a weak pattern arrives no faster, and averaging  mixed_101 to mixed_104 at 2^26 words;
+    after 2^23 words a bandwidth pattern reached only -59.4 dBc, and          the numerator before an exact inverse leaves     ``make skew-acceptance``;
+    plant 2 ended at -68.4 dBc after 2^26 words against -77.7.                the same noise at the same gain. The study runs  ``make skew-margin``
+                                                                              its converging cases at the acceptance length,
+                                                                              and the acceptance holds at 2^26 words.
+V2  ``STATUS.CONVERGED`` rose at block 9 to 11 while 98% of a        Medium   Stated: CONVERGED reports the gain and the       Update unit bench (convergence count);
+    bandwidth pattern was still there, because a bandwidth step               delay. A bandwidth criterion on the residual     ``params_update``
+    at ``MU_BW`` = 2 exceeds the limit only beyond the clamp range.           would never be met on noise, where a block's
+                                                                              residual is noise.
+V3  The gain takes up the part of a bandwidth error that the         Medium   None in the law. The joint loop has the true     skew-study bandwidth_alone and
+    regularization holds back: 578 ppm of gain error on a plant with          parameters as its fixed point, and the offset    pattern_bw_8 at 2^26 words (gain error
+    bandwidth mismatch alone by block 9, 82 ppm after 2^26 words.             is what matches the lag-0 power at the current   82 ppm)
+                                                                              bandwidth. Stated in the numerics.
+=== ================================================================ ======== ================================================ ==========================================
+
+The reviewer also named three rules that two engineers could implement differently, each now stated:
+when ``REGULAR`` and ``MU_BW`` are sampled (with the other settings, in the cycle after the block
+ends), that the normalizing right shift of D(v) truncates, and that the convergence count takes the
+bandwidth step after ``MU_BW``. The reviewer found no overflow in D(v), its normalization, H or B
+for any ``REGULAR``, and no effect of a setting changed while adapting that outlasts its block.

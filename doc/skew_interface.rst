@@ -263,8 +263,9 @@ result is recorded in cycle t + 4,096 (UPDATE_LATENCY), whatever the result, and
 arms its new set in that cycle, which is its arming cycle. The update is in progress
 (``STATUS.UPDATE_BUSY``) from cycle t + 1 to the result cycle, and the next primer can come in
 the cycle after it. The statistics window takes the block's statistics at the end of cycle t + 7
-(STATS_LATENCY), including those of a block whose update is later abandoned. The limits, loop gains,
-clamps and convergence settings are sampled in cycle t + 1.
+(STATS_LATENCY), including those of a block whose update is later abandoned. The limits, loop gains
+(``MU_BW`` included), the regularization ``LIM_NARROW.REGULAR``, the clamps and the convergence
+settings are sampled in cycle t + 1.
 
 An update in progress is abandoned, and its block recorded DISCARDED in the cycle after the cause,
 by a restart, by ``CTRL.ADAPT`` cleared or ``CTRL.BYPASS`` set (the cause being in the first cycle
@@ -291,7 +292,7 @@ LOCKED        The spread over the slots of the slot means, or of the slot means
 ============= ====================================================================
 
 A block that passes all four is used. If the sensitivities measured in the block fail the test
-against ``LIM_NARROW`` the result is NARROWBAND, the delay is updated and the gain and bandwidth
+against ``LIM_NARROW.LIMIT`` the result is NARROWBAND, the delay is updated and the gain and bandwidth
 steps are zero. Otherwise the result is UPDATED and all three are updated. A used block computes a
 step for every parameter, scales it by the loop gain, removes its mean over the slots, adds it to
 the live set and clamps each parameter to plus or minus its ``CLAMP_*`` limit, last. A clamped
@@ -299,13 +300,19 @@ parameter is used clamped and sets the sticky ``STATUS.CLAMPED``. The new set is
 pending set and armed under the policy in ``CTRL.POLICY``. A block that is not used leaves every set
 unchanged bit for bit and arms nothing.
 
-The loop gain is ``LOOP_GAIN.MU_ACQ`` / 256 for the first ``ACQ_BLOCKS`` used blocks after
-``rst_n`` or a restart, then ``LOOP_GAIN.MU_TRACK`` / 256. ``STATUS.ACQUISITION`` is high while the
-acquisition gain applies. A used block whose largest step, over all 48 parameters each in its own
+The loop gain of the gain and delay steps is ``LOOP_GAIN.MU_ACQ`` / 256 for the first
+``ACQ_BLOCKS`` used blocks after ``rst_n`` or a restart, then ``LOOP_GAIN.MU_TRACK`` / 256.
+``STATUS.ACQUISITION`` is high while the acquisition gain applies. The bandwidth steps always use
+``LOOP_GAIN.MU_BW`` / 256, and the bandwidth of each slot pattern is estimated through an inverse
+regularized by ``LIM_NARROW.REGULAR``, because on noise-like input a single block's estimate of a
+weakly observed pattern is dominated by the noise of its lag products. A used block whose largest step, over all 48 parameters each in its own
 LSB, after the loop gain and the mean removal and before the clamp, is at most
 ``LIM_CONVERGED.LIMIT`` counts towards convergence. ``LIM_CONVERGED.BLOCKS`` such blocks in a row,
 counted over used blocks only, set ``STATUS.CONVERGED``. A used block with a larger step clears it
-and the count. A restart and ``rst_n`` clear both.
+and the count. A restart and ``rst_n`` clear both. The bandwidth steps count as well, but at the
+reset ``MU_BW`` they exceed the reset limit only for a bandwidth residual beyond the clamp range, so
+in practice ``STATUS.CONVERGED`` reports the gain and the delay. A bandwidth of a weakly observed
+pattern can still be converging when it rises.
 
 Limits of blind estimation
 --------------------------
@@ -398,14 +405,17 @@ Offset  Name               Access Reset        Fields
                                                [8] POLICY (0 immediate, 1 boundary)
 0x008   BOUNDARY_TIMEOUT   RW     0            [31:0] cycles, 0 disables
 0x00C   BLOCK_LOG2         RW     16           [4:0] 12 to 24, other values refused
-0x010   LOOP_GAIN          RW     0x0280       [7:0] MU_ACQ, [15:8] MU_TRACK, units of 1/256
+0x010   LOOP_GAIN          RW     0x00020280   [7:0] MU_ACQ, [15:8] MU_TRACK, [23:16] MU_BW,
+                                               units of 1/256
 0x014   ACQ_BLOCKS         RW     64           [15:0] used blocks at the acquisition gain
 0x018   CLIP_LEVELS        RW     0xFFF0000F   [15:0] CLIP_LO, [31:16] CLIP_HI, 12.4
 0x01C   OVR_CTRL           RW     0            [7:0] POSITION, [8] ENABLE
 0x020   LIM_CLIP           RW     0x0010       [15:0] clip fraction, units of 2^-16
 0x024   LIM_ACTIVITY       RW     256          [31:0] mean power, LSB squared
-0x028   LIM_LOCKED         RW     0x0300       [15:0] locked-content statistic
-0x02C   LIM_NARROW         RW     0x0100       [15:0] sensitivity test
+0x028   LIM_LOCKED         RW     0x0500       [15:0] locked-content statistic
+0x02C   LIM_NARROW         RW     0x051F0100   [15:0] LIMIT, sensitivity test, [31:16] REGULAR,
+                                               regularization of the bandwidth inverse, both
+                                               units of 2^-16
 0x030   LIM_CONVERGED      RW     0x00080100   [15:0] LIMIT, [23:16] BLOCKS
 0x034   CLAMP_GAIN         RW     0x7FFF       [15:0] largest magnitude of a gain
 0x038   CLAMP_DELAY        RW     0x7FFF       [15:0] largest magnitude of a delay
