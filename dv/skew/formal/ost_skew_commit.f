@@ -1,0 +1,13 @@
+rtl/skew/ost_skew_pkg.sv
+rtl/skew/ost_skew_coef_pkg.sv
+rtl/skew/ost_skew_commit_if.sv
+rtl/skew/ost_skew_word_if.sv
+rtl/skew/ost_skew_update_if.sv
+rtl/skew/ost_skew_host_if.sv
+rtl/skew/ost_skew_ctrl_if.sv
+dv/skew/formal/cut/ost_skew_fir_filter.sv
+dv/skew/formal/cut/ost_skew_fir_slot.sv
+rtl/skew/ost_skew_fir_select.sv
+rtl/skew/ost_skew_fir.sv
+rtl/skew/ost_skew_params.sv
+dv/skew/formal/ost_skew_commit_formal.sv
