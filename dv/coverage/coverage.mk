@@ -14,9 +14,12 @@ COV_LISTED := $(filter-out $(addsuffix .%,$(COV_SKIP)),\
 COV_UNITS := $(UNIT_BENCHES)
 COV_COVERS := $(wildcard dv/tb/cover/ost_*_cover.sv)
 
-# Runs start longest first, so that the last to finish is a short one. The order is by wall clock
-# under coverage; runs not named here follow in list order.
-COV_LONGEST := abs_refusals.1
+# Runs start longest first, so that the last to finish is a short one. A run's time under coverage
+# follows its cycle count, so the order is by words checked; runs not named here follow in list order.
+COV_LONGEST := spurs.1 reset_phases.1 abs_refusals.1 spare_busy.1 unit-solve abs_curve.1 \
+  abs_curve_reset.1 abs_ack_slow_fall.1 abs_round.1 abs_sampled.1 collisions.1 refusals.1 round.1 \
+  abs_latency.1 settings.1 build_boundary.1 abs_ack_drop.1 abs_ack_in_clear.1 abs_ack_toggle.1 \
+  abs_one_lane.1 spare_states.1
 COV_ALL := $(COV_LISTED) $(addprefix unit-,$(COV_UNITS))
 COV_RUNS := $(foreach run,$(COV_LONGEST),$(filter $(run),$(COV_ALL))) $(filter-out $(COV_LONGEST),$(COV_ALL))
 
