@@ -128,7 +128,11 @@ module ost_skew_commit_formal
 
   assign select = commit_link.select && commit_link.armed;
   assign live = {commit_link.live_bw, commit_link.live_delay, commit_link.live_gain};
-  assign used = {u_fir.bw, u_fir.delay, u_fir.gain};
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_used
+    assign used[PARAM_GAIN][slot] = u_fir.g_slot[slot].u_slot.gain;
+    assign used[PARAM_DELAY][slot] = u_fir.g_slot[slot].u_slot.delay;
+    assign used[PARAM_BW][slot] = u_fir.g_slot[slot].u_slot.bw;
+  end
   assign out_generation = m_axis_tuser[TUSER_W+GEN_W:TUSER_W+1];
   assign out_marker = m_axis_tuser[TUSER_W];
   assign multiply_generation = u_fir.generation[MULTIPLY_STAGE];
