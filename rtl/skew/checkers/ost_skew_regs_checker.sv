@@ -1,6 +1,7 @@
 module ost_skew_regs_checker #(
     parameter int unsigned IRQ_W = 8,
-    parameter int unsigned SETTINGS_W = 320
+    parameter int unsigned SETTINGS_W = 320,
+    parameter int unsigned SLOTS = ost_skew_pkg::SLOTS
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,7 +18,13 @@ module ost_skew_regs_checker #(
     input logic [2:0] command,
     input logic restart,
     input logic host_write,
-    input logic [SETTINGS_W-1:0] settings
+    input logic [SETTINGS_W-1:0] settings,
+
+    input logic [11:2] paddr,
+    input logic [31:0] prdata,
+    input logic [2:0][SLOTS-1:0][15:0] live,
+    input logic [2:0][SLOTS-1:0][15:0] pending,
+    input logic [2:0][SLOTS-1:0][15:0] previous
 );
 
   logic access;
@@ -31,6 +38,24 @@ module ost_skew_regs_checker #(
       access_cycles_q <= 1'b0;
     end else begin
       access_cycles_q <= access && !pready;
+    end
+  end
+
+  // set window entry at the address, sign-extended, and zero past the last slot
+  logic set_read;
+  logic [31:0] set_value;
+  logic [2:0][SLOTS-1:0][15:0] window_set;
+
+  always_comb begin
+    case (paddr[11:8])
+      4'h4: window_set = live;
+      4'h5: window_set = pending;
+      default: window_set = previous;
+    endcase
+    set_read = paddr[11:8] >= 4'h4 && paddr[11:8] <= 4'h6 && paddr[7:6] != 2'd3;
+    set_value = '0;
+    if (32'(paddr[5:2]) < SLOTS) begin
+      set_value = 32'(signed'(window_set[paddr[7:6]][paddr[2+:$clog2(SLOTS)]]));
     end
   end
 
@@ -59,6 +84,12 @@ module ost_skew_regs_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) pready && !pwrite |=> $stable(
       settings
   ) && !restart && command == '0);
+
+  // a set window read returns the entry held in its first access cycle
+  set_window_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && !access_cycles_q && !pwrite && set_read |=>
+      pready && !pslverr && prdata == $past(set_value));
 
   // commands
   one_command :
@@ -92,7 +123,8 @@ endmodule
 
 bind ost_skew_regs ost_skew_regs_checker #(
     .IRQ_W(ost_skew_pkg::IRQ_W),
-    .SETTINGS_W(320)
+    .SETTINGS_W(320),
+    .SLOTS(SLOTS)
 ) u_regs_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -134,5 +166,10 @@ bind ost_skew_regs ost_skew_regs_checker #(
       clamp_delay_q,
       clamp_bw_q,
       irq_enable_q
-    }))
+    })),
+    .paddr(paddr[11:2]),
+    .prdata(prdata),
+    .live({host.live_bw, host.live_delay, host.live_gain}),
+    .pending({host.pending_bw, host.pending_delay, host.pending_gain}),
+    .previous({host.previous_bw, host.previous_delay, host.previous_gain})
 );
