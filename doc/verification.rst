@@ -963,5 +963,103 @@ sum reaches 2^46 and the clip count reaches 2^26, so that a weaker input cannot 
 Each of these checks was seen to fail on a fault planted in a copy of the testbench. On seed 1 the
 block was UPDATED with a clip count of 91,088,780, and the run took 108 s of wall-clock time.
 
-Line and branch coverage, formal proofs, layout, equivalence and the gate-level run have not been
-run for the skew calibrator.
+Line and branch coverage, layout, equivalence and the gate-level run have not been run for the
+skew calibrator.
+
+Formal proofs
+-------------
+
+The control of the skew calibrator is proven in SymbiYosys at the small size (4 slots, K = 2), and
+the statistics accumulators at their production widths. Each proof is an sby task in
+``dv/skew/formal/``, run by the ``formal-skew`` target of ``dv/skew/formal/formal.mk``. The
+top-level Makefile does not include that fragment yet, so the target is run as
+``make -f Makefile -f dv/skew/formal/formal.mk formal-skew``. It fails unless every task reports
+PASS, so a failed, undecided or timed-out proof (900 s each) fails it, and a task listed in
+``dv/skew/formal/known_failures.txt`` is still run and reported with its reason. That list is
+empty. The target is part of neither ``make formal`` nor the continuous-integration run.
+
+The harnesses instantiate the units with their interfaces and cut what the properties do not need.
+The constant filters, the slot arithmetic and the update engine (the checks and the update law) are
+replaced by modules in ``dv/skew/formal/cut/`` whose outputs are free in every cycle. The registers
+are replaced by free inputs, so every setting can change in any cycle and a command can come in any
+cycle. The environment is held to these assumptions only:
+
+* ``rst_n`` is low in the first cycle.
+* At most one of COMMIT, REVERT and CANCEL comes in a cycle.
+* In the commit tasks, where the update is cut, a new set is loaded only while no commit is armed.
+* In the statistics tasks ``BLOCK_LOG2`` lies in 12 to 24, as the registers allow.
+* In the register task the APB master holds each access phase, with its controls, until ``pready``.
+* In the accumulator tasks an input lies within the range that the statistics task proves for it,
+  and at most 2^24 inputs follow a first one.
+
+Every task is unbounded. The k-induction tasks carry helper assertions on the units' internal state,
+which are proven with the rest. The times below are those of one run of the target on 2 cores of a
+shared machine (110 s in all).
+
+================ ===================================================== ========== ============= ======
+Task             Proves                                                Size       Engine        Time
+================ ===================================================== ========== ============= ======
+commit:switch    Every word meets, at the slot inputs, the set of its  4 slots,   k-induction,  9 s
+                 generation for all slots, and the output generation   K = 2      depth 14
+                 steps by one exactly at the word with the marker
+commit:complete  A selected word leaves LATENCY - 1 cycles later with  4 slots,   abc pdr       11 s
+                 the marker and the next generation, the live set      K = 2
+                 takes the committed set, the commit disarms, and no
+                 commit is selected twice without a new arming, with
+                 CANCEL, REVERT and restart in any cycle
+commit:timeout   The first candidate outside the fence is selected at  4 slots,   k-induction,  1 s
+                 once under the immediate policy, and under the        K = 2      depth 4
+                 boundary policy once presented in cycle a + T or
+                 later, a selection by the timeout comes only then,
+                 and no word of the fence is selected (32-bit T)
+block:overlap    A primer is a valid, corrected word of the current    4 slots,   k-induction,  2 s
+                 generation with no commit armed, no primer comes      K = 2      depth 4
+                 during an update, no update starts or goes on while
+                 a commit is armed, and no used block saw a commit
+                 armed or selected from its primer to its result
+block:latency    A result other than DISCARDED, and a new set, come    4 slots,   k-induction,  1 s
+                 exactly UPDATE_LATENCY cycles after the last word,    K = 2      depth 4
+                 any result comes by then or, after a restart,
+                 ADAPT cleared, BYPASS set or a host COMMIT or REVERT
+                 in that cycle, a cycle later as DISCARDED, and the
+                 update is busy until its result
+stats:words      The word count of a whole block equals the words its  4 slots    k-induction,  2 s
+                 sums took, 2^BLOCK_LOG2 as sampled at the primer,                depth 10
+                 every sum restarts at the first word of a block and
+                 at no other, and no block sums more than 2^24 words
+stats:bounds     The operands of the lag products lie in -2,048 to     4 slots    k-induction,  2 s
+                 2,047, the parity sum's inputs in -2,048 to 2,047 on             depth 6
+                 words of even index and -2,047 to 2,048 on odd ones,
+                 the sensitivity operands within 8,191, and the clip
+                 count of a word within the slot count
+acc:lag          The accumulator holds the exact sum of its inputs     48 bits,   k-induction,  3 s
+                 since the first one, whole once no add is in flight,  3 parts    depth 6
+                 and the sum stays within its signed range
+acc:sum          The same for the slot sums                            36 bits    k-induction,  1 s
+acc:parity       The same for the parity-signed slot sums              36 bits    k-induction,  7 s
+acc:sens         The same for the sensitivity sums                     52 bits    k-induction,  108 s
+acc:clip         The same for the clip count                           32 bits    k-induction,  1 s
+regs:apb         Every access has exactly one wait state, and a set    4 slots    k-induction,  3 s
+                 or statistics window read returns the value held in              depth 4
+                 its first access cycle, a high word the one latched
+                 by the last low-word read
+================ ===================================================== ========== ============= ======
+
+The accumulator tasks all run at depth 6 and the clip task takes the input width of 16 slots. The
+argument against overflow is split in two. The statistics tasks prove the range of every input and
+that a block sums at most 2^24 words, and the accumulator tasks prove, under those ranges, that the
+sum is bounded by the count times the largest input (2,048^2 a word for a lag sum, 2,047 or 2,048
+a word by sign for a slot sum, twice 8,191^2 for a sensitivity sum). At 2^24 words this keeps a lag sum within
+2^46, a slot or parity sum within 2^35 and a sensitivity sum within 2^51, inside 48, 36 and 52 bits.
+The products themselves are not proven. A lag product is bounded by the width of its 12-bit
+operands, and a sensitivity product by the proven operand range.
+
+Each property is also written as concurrent assertions in a checker bound to the unit that owns its
+state, so that it runs in every simulation: ``ost_skew_commit_checker`` (correction path),
+``ost_skew_block_checker`` (update), ``ost_skew_words_checker`` (statistics), ``ost_skew_acc_checker``
+(every accumulator) and the set window reads in ``ost_skew_regs_checker``. The boundary timeout is
+held exact in ``ost_skew_params_checker``, and the commit checker holds the selection to it.
+
+The proofs leave out the arithmetic of the correction and of the update. That every word is
+corrected right is left to the testbench, and that the update engine finishes within
+UPDATE_LATENCY is checked in simulation only, by ``ost_skew_update_checker``.
