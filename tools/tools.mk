@@ -66,12 +66,19 @@ pnr_run = rm -rf $(PNR_WORK) && mkdir -p $(PNR_RESULTS) && \
 # synthesis stages guide the search.
 EQCHECK_WALL ?= 3600
 EQCHECK_LIBS = $(SLOW_CELL_LIBS) $(ADDITIONAL_LIBS)
+
+# The skew calibrator's reference holds x at array reads whose index it cannot bound (the operand
+# picks of the statistics, and a read in the update engine that can pass the end), so an x there
+# lets any value of the netlist pass. Under free the netlist would have to match every value of it.
+EQCHECK_GOLDEN_X = free
+EQCHECK_GOLDEN_X_ost_skew_top = dont_care
 equivalence_run = rm -rf $(2) && mkdir -p $(2)/in && \
   $(SYNTH) ref --top $(or $(3),ost_top) $(addprefix --lib ,$(EQCHECK_LIBS)) $(addprefix --blackbox ,$(MACROS)) \
     --ignore-assertions --findings $(2)/in/findings.txt -o $(2)/in/ref.v \
     $(shell sed -e 's,//.*,,' $(or $(4),$(RTL_LIST))) > $(2)/ref.log 2>&1 || { cat $(2)/ref.log; false; } && \
   cp $(1) $(2)/in/net.v && cp -r $(or $(5),$(BUILD)/synth)/stages $(2)/in/stages && \
-  tools/eqcheck_job $(EQCHECK_WALL) $(or $(3),ost_top) $(EQCHECK_LIBS) > $(2)/job.yaml && \
+  tools/eqcheck_job $(EQCHECK_WALL) $(or $(3),ost_top) $(or $(EQCHECK_GOLDEN_X_$(3)),$(EQCHECK_GOLDEN_X)) \
+    $(EQCHECK_LIBS) > $(2)/job.yaml && \
   cd $(2) && { $(EQCHECK) --config job.yaml > eqcheck.out 2>&1 && status=0 || status=$$?; } && \
   { grep -h "Verdict" eqcheck.out || tail -n 5 eqcheck.out; } && exit $$status
 
