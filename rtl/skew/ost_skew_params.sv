@@ -138,6 +138,7 @@ module ost_skew_params #(
   // a load that a host command or a restart keeps from arming
   assign update.refused = update.load && !update_arm;
   assign update.armed = armed_q;
+  assign update.host_arm = host_arm;
   assign update.live_gain = live_q[PARAM_GAIN];
   assign update.live_delay = live_q[PARAM_DELAY];
   assign update.live_bw = live_q[PARAM_BW];

@@ -24,7 +24,7 @@ module ost_skew_update
   logic stopped;
   logic abandon_armed;
   logic abandon_next;
-  logic refused_hit;
+  logic host_hit;
   logic finish_now;
   logic result_used;
   logic taken;
@@ -92,24 +92,25 @@ module ost_skew_update
   end
 
   // A commit armed elsewhere is seen from the cycle after its arming cycle, so it ends the update
-  // at once. A restart, ADAPT cleared, BYPASS set or a refused load end it in the cycle after.
+  // at once. A restart, ADAPT cleared, BYPASS set or a host COMMIT or REVERT arming in the result
+  // cycle end it in the cycle after, so a held block records no code of its own in that cycle.
   assign stopped = ctrl.restart || !ctrl.adapt || ctrl.bypass;
   assign abandon_armed = (working || block.ending) && update.armed;
   assign abandon_next = (working || block.ending) && stopped && !abandon_armed;
   assign result_used = (engine_code == CODE_UPDATED) || (engine_code == CODE_NARROWBAND);
   assign update.load = result_cycle && result_used && !update.armed && !stopped;
-  assign refused_hit = update.load && update.refused;
+  assign host_hit = (update.load && update.refused) || (result_cycle && update.host_arm);
   assign taken = update.load && !update.refused;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       discard_next <= 1'b0;
     end else begin
-      discard_next <= abandon_next || refused_hit;
+      discard_next <= abandon_next || host_hit;
     end
   end
 
-  assign finish_now = result_cycle && !update.armed && !stopped && !refused_hit;
+  assign finish_now = result_cycle && !update.armed && !stopped && !host_hit;
 
   // results
   always_comb begin

@@ -9,9 +9,10 @@ interface ost_skew_update_if #(
   logic signed [SLOTS-1:0][PARAM_W-1:0] delay;
   logic signed [SLOTS-1:0][PARAM_W-1:0] bw;
 
-  // a commit armed by anyone, and a load not taken because a host command arms in its cycle;
-  // the update in progress is then abandoned
+  // a commit armed by anyone, a host COMMIT or REVERT arming in this cycle, and a load not taken
+  // because a host command arms in its cycle; the update in progress is then abandoned
   logic armed;
+  logic host_arm;
   logic refused;
 
   // the set in force, which the steps are added to
@@ -21,11 +22,13 @@ interface ost_skew_update_if #(
 
   modport update(
       output load, gain, delay, bw,
-      input armed, refused, live_gain, live_delay, live_bw
+      input armed, host_arm, refused, live_gain, live_delay, live_bw
   );
   modport params(
       input load, gain, delay, bw,
-      output armed, refused, live_gain, live_delay, live_bw
+      output armed, host_arm, refused, live_gain, live_delay, live_bw
   );
-  modport monitor(input load, gain, delay, bw, armed, refused, live_gain, live_delay, live_bw);
+  modport monitor(
+      input load, gain, delay, bw, armed, host_arm, refused, live_gain, live_delay, live_bw
+  );
 endinterface

@@ -103,7 +103,7 @@ bind ost_skew_update ost_skew_block_checker u_block_checker (
     .armed        (update.armed),
     .load         (update.load),
     .working      (working),
-    .stop_cause   (stopped || refused_hit),
+    .stop_cause   (stopped || host_hit),
     .result_valid (ctrl.result_valid),
     .result_code  (ctrl.result_code),
     .update_busy  (ctrl.update_busy)

@@ -13,7 +13,10 @@ module ost_skew_params_checker #(
     input logic update_load,
     input logic update_arm,
     input logic update_refused,
+    input logic update_host_arm,
     input logic restart,
+    input logic commit_command,
+    input logic revert_command,
     input logic cancel_command,
     input logic host_write,
     input logic write_allowed,
@@ -114,6 +117,14 @@ module ost_skew_params_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       update_load && !armed && !host_arm && !restart |-> update_arm && !update_refused);
 
+  // the update sees every host COMMIT or REVERT in its arming cycle
+  host_arm_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update_host_arm == ((commit_command || revert_command) && !armed));
+
+  host_arm_arms :
+  assert property (@(posedge clk) disable iff (!rst_n) update_host_arm |=> armed);
+
   select_commits_set :
   assert property (@(posedge clk) disable iff (!rst_n) select |=> live == $past(
       revert ? previous : pending
@@ -149,7 +160,10 @@ bind ost_skew_params ost_skew_params_checker #(
     .update_load(update.load),
     .update_arm(update_arm),
     .update_refused(update.refused),
+    .update_host_arm(update.host_arm),
     .restart(ctrl.restart),
+    .commit_command(host.cmd_commit),
+    .revert_command(host.cmd_revert),
     .cancel_command(host.cmd_cancel),
     .host_write(host.write),
     .write_allowed(host.write_allowed),

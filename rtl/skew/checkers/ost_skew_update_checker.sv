@@ -14,6 +14,7 @@ module ost_skew_update_checker
     input logic adapt,
     input logic bypass,
     input logic armed,
+    input logic host_arm,
     input logic refused,
 
     input logic result_valid,
@@ -42,6 +43,7 @@ module ost_skew_update_checker
   localparam logic signed [SUM_W-1:0] SPAN = SUM_W'(SLOTS);
 
   logic owed;
+  logic due;
   logic abandoned;
   logic [BUSY_W-1:0] since_end;
   logic [BUSY_W-1:0] busy_run;
@@ -74,7 +76,8 @@ module ost_skew_update_checker
   always_ff @(posedge clk) begin
     if (!rst_n || block_ending) begin
       abandoned <= 1'b0;
-    end else if ((owed && (armed || restart || !adapt || bypass)) || (load && refused)) begin
+    end else if ((owed && (armed || host_arm || restart || !adapt || bypass))
+        || (load && refused)) begin
       abandoned <= 1'b1;
     end
   end
@@ -121,6 +124,7 @@ module ost_skew_update_checker
   end
 
   assign used_code = (result_code == CODE_UPDATED) || (result_code == CODE_NARROWBAND);
+  assign due = owed && since_end == BUSY_W'(RESULT_DELAY);
 
   // one result per block end
   assert property (@(posedge clk) disable iff (!rst_n) result_valid |->
@@ -138,6 +142,10 @@ module ost_skew_update_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       load |-> owed && since_end == BUSY_W'(RESULT_DELAY));
 
+  // a host COMMIT or REVERT arming in the result cycle abandons a used and a held block alike
+  assert property (@(posedge clk) disable iff (!rst_n) due && !abandoned && host_arm |->
+      !result_valid ##1 result_valid && result_code == CODE_DISCARDED);
+
   // loads
   assert property (@(posedge clk) disable iff (!rst_n) load |-> !armed);
   assert property (@(posedge clk) disable iff (!rst_n) load && !refused |->
@@ -154,6 +162,7 @@ module ost_skew_update_checker
 
   cover property (@(posedge clk) disable iff (!rst_n) load && !refused);
   cover property (@(posedge clk) disable iff (!rst_n) load && refused);
+  cover property (@(posedge clk) disable iff (!rst_n) due && !abandoned && host_arm && !load);
   cover property (@(posedge clk) disable iff (!rst_n) owed && armed);
   cover property (@(posedge clk) disable iff (!rst_n) owed && restart);
   cover property (@(posedge clk) disable iff (!rst_n) load && engine_clamped);
@@ -172,6 +181,7 @@ bind ost_skew_update ost_skew_update_checker #(
     .adapt         (ctrl.adapt),
     .bypass        (ctrl.bypass),
     .armed         (update.armed),
+    .host_arm      (update.host_arm),
     .refused       (update.refused),
     .result_valid  (ctrl.result_valid),
     .result_code   (ctrl.result_code),

@@ -710,6 +710,7 @@ module ost_skew_params_tb #(
       end
       update_arm = update_link.load && !m_armed && !host_arm && !m_restart;
       check(update_link.refused == (update_link.load && !update_arm), "update refused");
+      check(update_link.host_arm == host_arm, "host arming to the update");
       if (update_link.load && host_arm) begin
         hits[CASE_LOAD_AND_HOST_ARM]++;
       end

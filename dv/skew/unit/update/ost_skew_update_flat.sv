@@ -23,6 +23,7 @@ module ost_skew_update_flat
     input logic [$clog2(BLOCK_LOG2_MAX+1)-1:0] block_log2,
 
     input logic armed,
+    input logic host_arm,
     input logic refused,
     input logic signed [SLOTS-1:0][PARAM_W-1:0] live_gain,
     input logic signed [SLOTS-1:0][PARAM_W-1:0] live_delay,
@@ -76,6 +77,7 @@ module ost_skew_update_flat
   assign block_link.block_log2 = block_log2;
 
   assign update_link.armed = armed;
+  assign update_link.host_arm = host_arm;
   assign update_link.refused = refused;
   assign update_link.live_gain = live_gain;
   assign update_link.live_delay = live_delay;

@@ -94,7 +94,9 @@ module ost_skew_update_tb;
     CAUSE_REFUSED,
     CAUSE_ADAPT,
     CAUSE_BYPASS,
-    CAUSE_RESET
+    CAUSE_RESET,
+    CAUSE_HOST,
+    CAUSE_HOST_LATE
   } cause_e;
 
   logic clk = 1'b0;
@@ -104,6 +106,7 @@ module ost_skew_update_tb;
   int results_seen = 0;
   int loads_seen = 0;
   int code_count[8];
+  int host_held = 0;
 
   ost_skew_block_if #(.SLOTS(SLOTS)) block_link ();
   ost_skew_update_if #(.SLOTS(SLOTS)) update_link ();
@@ -379,6 +382,26 @@ module ost_skew_update_tb;
         ctrl_link.bypass  = 1'b0;
         @(negedge clk);
       end
+      // A host COMMIT or REVERT arms in this cycle, so the parameter unit refuses a load of the
+      // same cycle and shows the commit armed from the next.
+      CAUSE_HOST: begin
+        update_link.host_arm = 1'b1;
+        update_link.refused = update_link.load;
+        expect_load = used && cycle == load_cycle;
+        expect_cycle = cycle + 1;
+        expect_code = CODE_DISCARDED;
+        if (!used && cycle == load_cycle) host_held++;
+        if (expect_load && !update_link.load) begin
+          $error("cycle %0d: no load to refuse", cycle);
+          errors++;
+        end
+        @(negedge clk);
+        update_link.host_arm = 1'b0;
+        update_link.refused = 1'b0;
+        update_link.armed = 1'b1;
+        repeat (3) @(negedge clk);
+        update_link.armed = 1'b0;
+      end
       CAUSE_RESET: begin
         rst_n = 1'b0;
         expect_result = 1'b0;
@@ -427,7 +450,10 @@ module ost_skew_update_tb;
         end
         @(negedge clk);
         update_link.refused = 1'b0;
+        // a host command in the cycle after the result finds the update over
+        update_link.host_arm = cause == CAUSE_HOST_LATE && !used;
         @(negedge clk);
+        update_link.host_arm = 1'b0;
       end
     endcase
 
@@ -518,11 +544,38 @@ module ost_skew_update_tb;
         RESULT_DELAY - 1,
         RESULT_DELAY
     };
-    for (int cause = CAUSE_ARMED; cause <= CAUSE_RESET; cause++) begin
+    for (int cause = CAUSE_ARMED; cause <= CAUSE_HOST; cause++) begin
       foreach (offsets[i]) begin
         model_random_stats(BLOCK_LOG2_MIN, 4000, 500, 0, 0);
         run_block(BLOCK_LOG2_MIN, cause_e'(cause), offsets[i]);
       end
+    end
+  endtask
+
+  // Held blocks with a host command arming one cycle before the result cycle, in it, one cycle
+  // after it and not at all, and used blocks with one in the result cycle.
+  task automatic host_blocks();
+    cause_e causes[4] = '{CAUSE_HOST, CAUSE_HOST, CAUSE_HOST_LATE, CAUSE_NONE};
+    int offsets[4] = '{RESULT_DELAY - 1, RESULT_DELAY, 0, 0};
+    for (int round = 0; round < 3; round++) begin
+      foreach (causes[i]) begin
+        int code;
+        unique case (round)
+          0: model_random_stats(BLOCK_LOG2_MIN, 40, 500, 0, 0);
+          1: model_random_stats(BLOCK_LOG2_MIN, 4000, 500, 0, 60000);
+          default: model_random_stats(BLOCK_LOG2_MIN, 4000, 500, 3000, 0);
+        endcase
+        code = model_run(BLOCK_LOG2_MIN);
+        if (code == CODE_UPDATED || code == CODE_NARROWBAND) begin
+          $error("round %0d: statistics meant to be held give %0d", round, code);
+          errors++;
+        end
+        run_block(BLOCK_LOG2_MIN, causes[i], offsets[i]);
+      end
+    end
+    for (int block_index = 0; block_index < 4; block_index++) begin
+      model_random_stats(BLOCK_LOG2_MIN, 4000, 500, 0, 0);
+      run_block(BLOCK_LOG2_MIN, CAUSE_HOST, RESULT_DELAY);
     end
   endtask
 
@@ -717,6 +770,7 @@ module ost_skew_update_tb;
     ctrl_link.bypass = 1'b0;
     update_link.armed = 1'b0;
     update_link.refused = 1'b0;
+    update_link.host_arm = 1'b0;
     ctrl_link.restart = 1'b0;
     default_settings();
     follow_live();
@@ -733,12 +787,17 @@ module ost_skew_update_tb;
     locked_tone_blocks(seed);
     random_blocks(BLOCKS);
     abandon_blocks();
+    host_blocks();
     clamp_blocks();
     zero_divisor_blocks();
     schedule_blocks();
 
     $display("update bench: %0d results, %0d loads, codes %p, longest engine run %0d cycles",
              results_seen, loads_seen, code_count, engine_longest);
+    if (host_held < 3) begin
+      $error("only %0d held blocks met a host command in their result cycle", host_held);
+      errors++;
+    end
     if (errors != 0 || loads_seen == 0) begin
       $error("update bench failed with %0d errors", errors);
     end else begin
