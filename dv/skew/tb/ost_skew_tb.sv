@@ -508,6 +508,7 @@ module ost_skew_tb #(
   `include "ost_skew_tb_corners.svh"
   `include "ost_skew_tb_updates.svh"
   `include "ost_skew_tb_longest.svh"
+  `include "ost_skew_tb_meet.svh"
 
   initial begin : main
     if (!$value$plusargs("test=%s", test_name)) test_name = "identity";

@@ -468,6 +468,7 @@ task automatic run_test(input string name);
     "boundary": test_boundary();
     "resets": test_resets();
     "longest_block": test_longest_block();
+    "hold_commit_meet": test_hold_commit_meet();
     default: fail({"unknown test ", name});
   endcase
 endtask
