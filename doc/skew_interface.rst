@@ -377,7 +377,10 @@ Where requests meet
 Requests in one cycle                        Outcome
 ============================================ ==================================================
 Update ends and host COMMIT or REVERT in     The host command arms and the update is
-the same cycle                               abandoned (DISCARDED)
+the same cycle                               abandoned whatever the checks found. A used
+                                             block's set is not taken, a held block records
+                                             no code in that cycle, and the block is recorded
+                                             DISCARDED in the next cycle
 Candidate selected and CANCEL in its         The selection wins, the commit completes, CANCEL
 selection cycle                              is refused with NOT_ARMED
 Candidate selected and COMMIT or REVERT in   The selection wins, the command is refused with

@@ -938,15 +938,22 @@ Target                            What it ran, and what it did not
 ``make test`` (``skew-test-*``)   The top-level list ``dv/skew/tests/list.txt`` at production size
                                   and, for nine runs, at 4 slots and 5 taps, and the chained test
                                   behind the INL engine. Blocks and runs are shortened, and each
-                                  test says by how much. The 2^24-word block is started and cut.
+                                  test says by how much. The 2^24-word block is started and cut
+                                  (``make skew-longest`` below runs it whole).
 ``make mutants``                  The 30 rows of ``dv/skew/mutants/mutants.tsv`` against the unit
                                   benches, with row 19 waived in ``dv/skew/mutants/waived.txt``
 ``make skew-study``               The closed-loop cases of *Ostrich-CAL skew calibrator numerics*
                                   on the model alone, without gaps
 ``make skew-margin``              Random acceptance plants on the model for 2^26 words each, with
-                                  the spurs measured by ``dv/skew/scripts/skew_spurs.py``
+                                  the spurs measured by ``dv/skew/scripts/skew_spurs.py``, on the
+                                  multitone or, with ``SKEW_INPUT=noise``, on band-limited Gaussian
+                                  noise from 0.02 to 0.4 fs
 ``make skew-acceptance``          The acceptance on the RTL for one plant (seed 1), every word
-                                  against the model, then the same spur measurement
+                                  against the model, then the same spur measurement, on either
+                                  input (``SKEW_INPUT``)
+``make skew-plant-check``         The plant's band-limited noise against its request: rms and
+                                  kurtosis on five bands, the spectrum in and out of band, the
+                                  products of neighbouring lanes, a lane 10 ps late, seeding
 ``make skew-vtest-NAME``          One top-level test built in Verilator, at production size
 ================================= ================================================================
 
