@@ -61,6 +61,7 @@ include dv/formal/formal.mk
 -include $(wildcard dv/unit/*/unit.mk)
 include syn/syn.mk
 include dv/coverage/coverage.mk
+include dv/skew/coverage/coverage.mk
 include dv/mutants/mutants.mk
 
 .PHONY: all tools lint $(addprefix lint-,$(LINT_BUILDS)) test one elab elab-ost elab-skew synth synth-skew reset-check clean FORCE

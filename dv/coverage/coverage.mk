@@ -47,9 +47,16 @@ COV_INPUTS := $(wildcard rtl/*.sv rtl/*.f rtl/checkers/*.sv dv/macros/* dv/tb/*.
 # the cover files that bind into units of a file list
 cov_covers = $(foreach file,$(COV_COVERS),$(if $(shell grep -l "rtl/$(notdir $(file:_cover.sv=.sv))" $(1)),$(file)))
 
-.PHONY: coverage coverage-build coverage-benches
+.PHONY: coverage coverage-ost coverage-build coverage-benches
 
+# both blocks, the skew calibrator's from its own fragment, and a failure of either fails the target
 coverage:
+	@status=0; \
+	$(MAKE) --no-print-directory coverage-ost || status=1; \
+	$(MAKE) --no-print-directory coverage-skew || status=1; \
+	exit $$status
+
+coverage-ost:
 	@rm -rf $(COV_BUILD)/run
 	@$(MAKE) --no-print-directory coverage-build || true
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(COV_BUILD)/run/,$(addsuffix /status,$(COV_RUNS))) || true
