@@ -509,6 +509,7 @@ module ost_skew_tb #(
   `include "ost_skew_tb_updates.svh"
   `include "ost_skew_tb_longest.svh"
   `include "ost_skew_tb_meet.svh"
+  `include "ost_skew_tb_cover.svh"
 
   initial begin : main
     if (!$value$plusargs("test=%s", test_name)) test_name = "identity";

@@ -469,6 +469,7 @@ task automatic run_test(input string name);
     "resets": test_resets();
     "longest_block": test_longest_block();
     "hold_commit_meet": test_hold_commit_meet();
+    "rail_blocks": test_rail_blocks();
     default: fail({"unknown test ", name});
   endcase
 endtask
