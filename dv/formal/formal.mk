@@ -1,4 +1,4 @@
-# formal proofs at the small size, each an sby task named unit:task
+# formal proofs at the small size, each an sby task named unit:task, then the skew calibrator's
 FORMAL_DIR := dv/formal
 FORMAL_BUILD := $(BUILD)/formal
 # the scheduler's progress task takes up to 10 minutes on a loaded machine
@@ -16,8 +16,12 @@ formal:
 	@rm -rf $(FORMAL_BUILD)
 	@mkdir -p $(FORMAL_BUILD)
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(foreach run,$(FORMAL_RUNS),$(FORMAL_BUILD)/$(run).result) || true
-	@scripts/formal_summary $(FORMAL_BUILD) $(FORMAL_KNOWN_FAILURES) $(FORMAL_RUNS) | \
-	  tee $(FORMAL_BUILD)/summary.txt
+	@status=0; \
+	scripts/formal_summary $(FORMAL_BUILD) $(FORMAL_KNOWN_FAILURES) $(FORMAL_RUNS) | \
+	  tee $(FORMAL_BUILD)/summary.txt || status=1; \
+	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -f dv/skew/formal/formal.mk \
+	  formal-skew || status=1; \
+	exit $$status
 
 # A proof passes only when sby reports PASS, so a failure, an undecided proof, an error and a
 # time-out all fail. abc can hang under a long TMPDIR, which is why /tmp is set.
