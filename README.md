@@ -169,8 +169,12 @@ register header is `sw/ost_skew_regs.h`.
 - Background estimation on blocks of 2^12 to 2^24 words: lag products, slot and parity-signed sums,
   sensitivity products with the D and E outputs, clip counts; checks in the order DISCARDED,
   CLIPPING, LOW_ACTIVITY, LOCKED and NARROWBAND; an update law that integrates the spacing errors
-  along the slots, normalizes by the slots' own powers and solves the bandwidth per slot pattern;
-  acquisition and tracking loop gains, mean removal, clamps and CONVERGED.
+  along the slots, normalizes by the slots' own powers and solves the bandwidth per slot pattern
+  through a regularized inverse, so that it adapts on band-limited noise as well as on tones;
+  acquisition and tracking loop gains for gain and delay, a loop gain of its own for the bandwidth,
+  mean removal, clamps and CONVERGED.
+- The update program is assembled from `rtl/skew/ost_skew_update.prog` by `scripts/skew_program`
+  into a generated constant table, whose labels and shared registers follow from the listing.
 - APB4 registers with windows onto the three sets and the last block's statistics, readable while
   samples stream, and a level interrupt.
 - Parameterized by slots and filter half-length. The small configuration (4 slots, 5 taps) is
