@@ -955,6 +955,8 @@ Target                            What it ran, and what it did not
                                   kurtosis on five bands, the spectrum in and out of band, the
                                   products of neighbouring lanes, a lane 10 ps late, seeding
 ``make skew-vtest-NAME``          One top-level test built in Verilator, at production size
+``make coverage-skew``            Line and branch coverage of the RTL in Verilator, with the cover
+                                  points of the test plan (below)
 ================================= ================================================================
 
 ``make skew-longest`` runs the ``longest_block`` test outside the continuous-integration run. One
@@ -970,8 +972,43 @@ sum reaches 2^46 and the clip count reaches 2^26, so that a weaker input cannot 
 Each of these checks was seen to fail on a fault planted in a copy of the testbench. On seed 1 the
 block was UPDATED with a clip count of 91,088,780, and the run took 108 s of wall-clock time.
 
-Line and branch coverage, layout, equivalence and the gate-level run have not been run for the
-skew calibrator.
+``make coverage-skew`` measures line and branch coverage of the skew calibrator's RTL in Verilator,
+and ``make coverage`` runs it after the INL engine's and fails if either fails. It builds the
+top-level testbench, with the plant and the model, and the four unit benches with coverage, runs
+every production-size line of ``dv/skew/tests/list.txt`` and every unit bench once, and merges the
+results. No run is shortened. The lines at 4 slots and 5 taps are left out, because coverage builds
+the production size only, and so is ``convergence.noise``, because it needs its 2^24 words to meet
+the spur limit (about half an hour under coverage). The cover properties in
+``dv/skew/coverage/cover/`` are bound into the units, and ``dv/skew/coverage/cover_points.txt``
+lists the 22 that must be hit. They are every check code recorded, an immediate commit, a boundary
+commit by pulse with the timeout off and on, a boundary commit by timeout, a revert, a cancel and a
+restart that disarms a commit, gaps of one and of many words, a clamp at each of the three limits,
+NARROWBAND with a delay step that is not zero, bypass turned on in a block and off under an adapting
+stream, and a restart in a block. The target fails unless every run passes, at least 90% of the
+lines and of the branches are covered, every exclusion matches exactly one line and every cover
+point is hit. ``dv/skew/coverage/exclusions.txt`` holds 14 exclusions, each with its reason. They
+are the constant functions that only size localparams, adder-tree branches that only a smaller size
+takes, the clamps of the sensitivity operands, which the production coefficients cannot reach, and
+the default of the update engine's state.
+
+==================== ================== ================== ============
+Target               Lines              Branches           Cover points
+==================== ================== ================== ============
+make coverage-skew   1685 of 1700       290 of 294         22 of 22
+                     (99.1%)            (98.6%)
+==================== ================== ================== ============
+
+Every run passed, and ``dv/skew/coverage/known_failures.txt`` is empty. At 4 jobs the target took
+361 s of wall-clock time and 1,229 s of CPU time, of which the build of the benches took about
+100 s of wall-clock time. The branches left uncovered are the carry of the commit word index into
+its upper half (after 2^24 words), the saturation of the used-block count, one stall of the update
+engine's dot product and the clamp of the output operand at the upper rail. That clamp runs in
+``rail_blocks``, as the simulator shows, but Verilator 5.052 never counts an arm of a function that
+ends in ``return`` (a reduced case shows the same). This also leaves the opcode arms of the update
+package uncounted. Two lines of each constant function of ``ost_skew_fir`` stay in the measure as
+well, because each occurs twice in the file and the exclusion format cannot name it.
+
+Layout, equivalence and the gate-level run have not been run for the skew calibrator.
 
 Formal proofs
 -------------
