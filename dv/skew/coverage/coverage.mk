@@ -55,7 +55,7 @@ coverage-skew:
 	@rm -rf $(SKEW_COV_BUILD)/run
 	@$(MAKE) --no-print-directory coverage-skew-build || true
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(SKEW_COV_BUILD)/run/,$(addsuffix /status,$(SKEW_COV_RUNS))) || true
-	@known=$$(sed -e 's/#.*//' $(SKEW_COV_KNOWN_FAILURES) | awk 'NF {print $$1}'); \
+	@status=0; known=$$(sed -e 's/#.*//' $(SKEW_COV_KNOWN_FAILURES) | awk 'NF {print $$1}'); \
 	failed=$$(cat $(addprefix $(SKEW_COV_BUILD)/run/,$(addsuffix /status,$(SKEW_COV_RUNS))) 2>/dev/null | \
 	  awk '/^FAIL/ {print $$2}' | grep -vxF -e "$${known:-^$$}" | grep -c . || true); \
 	missing=$$(for run in $(SKEW_COV_RUNS); do [ -f $(SKEW_COV_BUILD)/run/$$run/status ] || echo $$run; done | grep -c . || true); \
@@ -66,10 +66,9 @@ coverage-skew:
 	verilator_coverage --annotate $(SKEW_COV_BUILD)/annotated $(SKEW_COV_BUILD)/merged.dat > /dev/null; \
 	dv/coverage/report $(SKEW_COV_BUILD)/merged.dat --sources $(SKEW_LIST) \
 	  --exclusions dv/skew/coverage/exclusions.txt --cover-points dv/skew/coverage/cover_points.txt \
-	  --missed $(SKEW_COV_BUILD)/missed.txt | tee $(SKEW_COV_BUILD)/report.txt; \
-	status=$${PIPESTATUS[0]}; \
+	  --missed $(SKEW_COV_BUILD)/missed.txt | tee $(SKEW_COV_BUILD)/report.txt || status=1; \
 	if [ "$$failed" != 0 ] || [ "$$missing" != 0 ]; then \
-	  grep -H "^FAIL" $(SKEW_COV_BUILD)/run/*/status; \
+	  grep -H "^FAIL" $(SKEW_COV_BUILD)/run/*/status || true; \
 	  echo "FAIL: $$failed skew runs failed beyond the known failures, $$missing did not run"; exit 1; \
 	fi; \
 	exit $$status

@@ -1,5 +1,7 @@
 module ost_skew_update_cover
-  import ost_skew_pkg::*;
+  import ost_skew_pkg::PARAM_W, ost_skew_pkg::block_code_e, ost_skew_pkg::CODE_UPDATED;
+  import ost_skew_pkg::CODE_NARROWBAND, ost_skew_pkg::CODE_DISCARDED, ost_skew_pkg::CODE_CLIPPING;
+  import ost_skew_pkg::CODE_LOW_ACTIVITY, ost_skew_pkg::CODE_LOCKED;
 #(
     parameter int unsigned SLOTS = ost_skew_pkg::SLOTS
 ) (
@@ -19,12 +21,13 @@ module ost_skew_update_cover
     input logic signed [SLOTS-1:0][PARAM_W-1:0] live_delay
 );
 
-  // A clamped parameter leaves the update at plus or minus its limit.
+  // A clamped parameter leaves the update at plus or minus its limit. A zero limit is left out,
+  // because every value of a kind held at zero would match it.
   function automatic logic at_limit(input logic signed [SLOTS-1:0][PARAM_W-1:0] set,
                                     input logic [PARAM_W-1:0] limit);
     logic hit = 1'b0;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      if (set[slot] == limit || set[slot] == PARAM_W'(-limit)) begin
+      if (limit != '0 && (set[slot] == limit || set[slot] == PARAM_W'(-limit))) begin
         hit = 1'b1;
       end
     end
