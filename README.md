@@ -182,35 +182,46 @@ register header is `sw/ost_skew_regs.h`.
 
 ### Measured results
 
-The skew calibrator is feature complete at its top level. Its closure (coverage, formal proofs,
-layout, equivalence and the gate-level run) has not been done, so it is not yet a release. Each
-figure names the make target that measured it.
+The skew calibrator adapts on band-limited noise as well as on the multitone, and its closure flow
+(coverage, formal proofs, layout, equivalence, the gate-level run and the reset check) runs and
+passes. It is not yet named a release: the figures below were measured across the last changes of
+this version rather than on one final tree, as the notes in each row say. Each figure names the
+make target that measured it.
 
 | Requirement | Measured | Target |
 |---|---|---|
 | Every output word equal to the model under random parameters from the host and the update, 200 random commits at both policies with timeouts, reverts and cancels, APB traffic, gaps of one and many words and resets; latency at most 12 cycles and the same for every slot, bypass included | Every word and every register read equal to the model, latency 12 on every slot before and after each commit: 201 commits (112 from the update) with 64,800 reads checked on seed 1, likewise on seed 2 and at 4 slots | `make test` (commits_200) |
-| Convergence on the acceptance plant and input from the identity at the default settings, 2^26 words, then every spur at k fs/16 +/- fin at or below -60 dBc for sines near -1 dBFS at 0.05, 0.15, 0.25 and 0.35 fs, on the RTL | On the RTL, acceptance plant seed 1 (skews within +/-1 ps, bandwidths within +/-3% of 12 GHz, gains within +/-0.2%, 0.5 LSB noise), the 32-tone multitone from 0.02 to 0.4 fs at -12 dBFS rms, 963 updates and commits with every output word equal to the model; NumPy FFT of coherent 65,536-sample captures: worst spur -87.6, -86.3, -85.6 and -80.5 dBc at 0.05, 0.15, 0.25 and 0.35 fs, against -60.2, -53.4, -49.2 and -46.5 dBc with correction off | `make skew-acceptance` |
-| The same, shortened in `make test` | 2^21 words of 2^12-word blocks (a 32nd of the words, blocks 16 times shorter): worst spur -71.6, -73.0, -77.4 and -67.3 dBc at the four sines, against -60.2, -53.4, -49.3 and -46.5 dBc with correction off | `make test` (convergence) |
-| Margin over at least 100 random plants at 2^26 words on the model, worst and median of the largest spur | Final law and reset values, 5 plants: worst -75.6 dBc, median -77.7 dBc (-44.7 and -46.8 dBc off). An earlier form of the law (Known issues), 100 plants: worst -70.1 dBc, median -78.1 dBc (-40.6 and -45.7 dBc off) | `make skew-margin` |
-| Holds leave the live set unchanged bit for bit with their own code | DISCARDED for a block cut by a gap, rst_n, a restart and a commit; CLIPPING for an overdriven sine in the INL engine's format; LOW_ACTIVITY for a small amplitude and DC; LOCKED for tones at fs/16, fs/8 and fs/2 alone and under the signal, and for the exact pair 0.1 + 0.4 fs at four phase sums | `make test` (hold_discarded, hold_clipping, hold_low_activity, hold_locked, hold_locked_pair) |
-| NARROWBAND after convergence, delay still accurate, spurs still at or below -60 dBc | A 0.05 fs sine and two equal tones near 0.1 and 0.4 fs: every block NARROWBAND, gain and bandwidth unchanged, largest delay drift 9 LSB (0.004 ps), worst spur afterwards -67.2 dBc | `make test` (hold_narrowband) |
-| Review cases | Bandwidth mismatch alone (S1): worst spur -79.1 dBc from -42.2 dBc off, alternating bandwidth pattern 3,953 LSB for 3,932; clamps at each limit (S6); the others as above and in *Design review* | `make test` (bandwidth_mismatch, clamp_limits) |
-| Numerics study: convergence for every slot pattern, convergence or a hold on the other inputs | 67 of 68 cases pass: every pattern of gain, skew and bandwidth, random plants, flat input from 0.05 to 0.45 fs and from 0.1 to 0.4 fs, two tones, single tones across the band, the holds. Band-limited noise from 0.02 to 0.4 fs fails (Known issues) | `make skew-study` |
+| Convergence from the identity at the default settings on the acceptance plant, 2^26 words, then every spur at k fs/16 +/- fin at or below -60 dBc for sines near -1 dBFS at 0.05, 0.15, 0.25 and 0.35 fs, on the RTL, on the multitone | Acceptance plant seed 1 (skews within +/-1 ps, bandwidths within +/-3% of 12 GHz, gains within +/-0.2%, 0.5 LSB noise), the 32-tone multitone from 0.02 to 0.4 fs at -12 dBFS rms, 963 updates with every output word equal to the model; NumPy FFT of coherent 65,536-sample captures: worst spur -83.1, -83.0, -82.7 and -79.1 dBc at the four sines, against -60.2, -53.4, -49.2 and -46.5 dBc with correction off | `make skew-acceptance` |
+| The same on band-limited noise | Band-limited Gaussian noise from 0.02 to 0.4 fs at -12 dBFS rms, same plant, 963 updates, every output word equal to the model: worst spur -76.4, -76.2, -73.8 and -68.3 dBc at the four sines | `make skew-acceptance SKEW_INPUT=noise` |
+| The same, shortened in `make test` | Multitone, 2^21 words of 2^12-word blocks: -75.3, -79.6, -76.9 and -70.4 dBc. Noise, 2^24 words of 2^16-word blocks (noise carries a fixed amount of information a word, so its run cannot be shortened as far): -68.2, -67.8, -69.0 and -65.4 dBc | `make test` (convergence, convergence.noise) |
+| Margin over 100 random plants at 2^26 words on the model, worst and median of the largest spur | Multitone: worst -67.7 dBc, median -74.9 dBc. Noise: worst -63.1 dBc, median -69.1 dBc. Correction off: worst -40.6 dBc, median -45.7 dBc. On each input all 96,300 blocks were used and no parameter was clamped | `make skew-margin`, `make skew-margin SKEW_INPUT=noise` |
+| Holds leave the live set unchanged bit for bit with their own code | DISCARDED for a block cut by a gap, rst_n, a restart and a commit, and for a held block whose result cycle meets a host COMMIT or REVERT; CLIPPING for an overdriven sine in the INL engine's format and for a constant input on each rail; LOW_ACTIVITY for a small amplitude and DC; LOCKED for tones at fs/16, fs/8 and fs/2 alone and under the signal, and for the exact pair 0.1 + 0.4 fs at four phase sums | `make test` (hold_discarded, hold_commit_meet, hold_clipping, hold_low_activity, hold_locked, hold_locked_pair) |
+| NARROWBAND after convergence, delay still accurate, spurs still at or below -60 dBc | A 0.05 fs sine and two equal tones near 0.1 and 0.4 fs: every block NARROWBAND, gain and bandwidth unchanged, largest delay drift 6 LSB (0.0025 ps), worst spur afterwards -68.9 dBc | `make test` (hold_narrowband) |
+| Review cases | Bandwidth mismatch alone (S1), with the bandwidth on the acquisition gain: worst spur -79.1 dBc from -42.2 dBc off, alternating bandwidth pattern 3,953 LSB for 3,932; clamps at each limit (S6); the others as above and in *Design review* | `make test` (bandwidth_mismatch, clamp_limits) |
+| Numerics study: convergence for every slot pattern, convergence or a hold on the other inputs, no input worse than with correction off or at a clamp, fewer than 1 block in 100 held as LOCKED on unlocked broadband input | 78 of 78 cases pass, band-limited noise from 0.02 to 0.4, 0.02 to 0.2, 0.2 to 0.45 and 0.05 to 0.45 fs and under a tone 20 dB above it included, each from the identity and after convergence, with no block held as LOCKED (three cases lost to a full disk were rerun on their own) | `make skew-study` |
+| A whole block of the longest length, at full scale, read back equal to the model | One 2^24-word block, every lag-0 sum past 2^44, every statistic, the result and the three sets read back bit for bit equal to the model, in 108 s | `make skew-longest` |
 | The INL engine feeding the skew calibrator, every word equal to the two models chained, `tuser` passed through | 52,348 words equal, two INL commits and five skew commits | `make test` (skew-test-chain) |
-| 575 MHz at the ASAP7 slow corner | 248,372 cells, 49,959 of them registers, area 37,457 um2; the clock met with 0 ps to spare beyond the 50 ps uncertainty, by the estimate of layout that synthesis makes, the latest path in the statistics' sensitivity accumulator. The build before the last change to the E filter missed by 15 ps (Known issues) | `make synth-skew` |
+| 575 MHz at the ASAP7 slow corner | 250,177 cells, 50,588 of them registers, area 37,774 um2; met with 18 ps to spare beyond the 50 ps uncertainty by the estimate of layout that synthesis makes (Known issues) | `make synth-skew` |
+| Layout with every net routed, no router violation, no negative slack at WC and BC | Laid out whole at full size: 308,576 of 308,576 signal nets routed, 0 router violations, setup +91.1 ps at WC and +426.5 ps at BC, hold +43.9 ps and +19.4 ps, 271,860 cells, 39,683 um2, die 291.7 um square | `make pnr-skew` |
+| Line and branch coverage of at least 90%, the test plan's cover points | 99.1% of lines (1,685 of 1,700), 98.6% of branches (290 of 294), 22 of 22 cover points, 14 exclusions with reasons | `make coverage` (coverage-skew) |
+| Formal proofs at a small size | 13 SymbiYosys tasks at 4 slots and 5 taps, all unbounded: one set a word with the marker at the switch, a selected commit completes once, the boundary timeout and fence, no used block or update overlapping a commit, the update at its fixed latency, block word counts, operand ranges, each accumulator exact and without overflow at 2^24 words, one APB wait state | `make formal` (formal-skew) |
 | 30 mutants drawn across the units | 29 killed, 1 waived (row 19, whose quotient the residual test keeps from every output) | `make mutants` |
+
+The skew calibrator is laid out whole, at full size, from `syn/skew/config.mk` and
+`syn/ost_skew_top.sdc`, although it exceeds 40,000 cells. It has no macros, and the die is square and
+sized for 45% utilization. Its ports have the same minimum and maximum delays on a virtual clock as
+the INL engine's, `rst_n` included, and there are no timing exceptions.
 
 ### Known issues of the skew calibrator
 
 | Item | Reason |
 |---|---|
-| On band-limited noise from 0.02 to 0.4 fs the gain and bandwidth do not converge | The study case noise02_40 (256 random tones standing in for noise) ends with one bandwidth at the clamp and the largest spur at -42.6 dBc against -47.3 dBc with correction off (`make skew-study`). The inversion of the slot patterns with the smallest response amplifies the noise of a block's lag products. The acceptance input is the random multitone, which the plan allows. |
-| The 100-plant margin was run on an earlier form of the law | That run changed the sensitivity slot pair every word, used the old LOCKED test and no residual test, and a tracking gain of 8/256. The final law has been run on 5 plants (`make skew-margin SKEW_PLANTS=5`); the 100-plant run takes about an hour at 4 jobs. |
-| Closure not done | Line and branch coverage, formal proofs, layout, the equivalence check and the gate-level run of the skew calibrator have not been run. |
-| Little synthesis margin | The whole block met 575 MHz by the synthesis estimate with 0 ps to spare, after a build that missed by 15 ps on the E filter, and the update unit alone met with 3 ps. Figures move by up to 60 ps from one build to the next as synthesis trades spare time for area, so the layout may need another pipeline stage or faster adders; no layout has been tried. |
+| The bandwidth converges slowly | The bandwidth of each slot pattern now moves at `MU_BW` / 256 times abs(F)^2 / (abs(F)^2 + lambda^2) a block, a time constant of about 220 blocks for the strongest pattern of broadband input and over 2,000 for the weakest, because on noise-like input nothing faster is supported by the statistics. On the multitone this costs some 3 to 8 dB against the earlier law (worst of 100 plants -67.7 dBc), and after 2^23 words a bandwidth pattern of the study had reached only -59.4 dBc. `STATUS.CONVERGED` reports the gain and the delay only. |
+| Spurs on noise are closer to the limit | After 2^26 words on band-limited noise the worst of 100 plants is -63.1 dBc, 3.1 dB inside the limit, and the bandwidth residual stays near 1.2% rms, because a block of noise tells little about the weakly observed patterns. |
+| Synthesis margin below 30 ps | The synthesis estimate moves between 18 and 40 ps on the same filter paths from build to build, as synthesis trades spare time for area. Splitting the deepest D-filter add over another level was tried and left the block at 7 ps, and more stages in the update engine did not move its figure, so both were dropped. The layout meets with +91.1 ps at WC. |
+| The equivalence check lets an unknown reference value take any value | The statistics' operand pick and one read of the update engine's arrays can index past an array's end in the RTL, where the reference holds x. The proof is therefore blind where the RTL holds x, and those indices should be bounded in the RTL. |
 | Weak second-order locked content biases the estimate | Two unlocked tones whose sum or difference is a multiple of fs/16 look like a fixed mismatch. Strong ones are held as LOCKED by the residual test; a second tone 20 dB down passes and biases the result (*Ostrich-CAL skew calibrator interface reference*, Limits of blind estimation). |
-| Verilator runs part of the list | `skew-vtest-NAME` builds the testbench in Verilator at production size; identity, registers, resets, commit_pending, params_update, hold_locked, block_sizes and commits_200 were run there. |
-| The longest block is only run in part | block_sizes starts a 2^24-word block and cuts it after 2^16 words. |
+| The figures were taken on nearly but not exactly the same tree | The acceptance, margin and study ran before a held block's result cycle meeting a host command was made to record DISCARDED, a change that no run without host commands sees; the layout, coverage and `make test` ran after it. |
 
 ## Building and testing
 
@@ -220,11 +231,25 @@ The continuous-integration run is `.ci/run`, which installs what it needs and ca
 make lint elab test coverage formal mutants
 ```
 
-each run even when an earlier one fails. The run on release 1.0 of the INL engine took 43 minutes of
-wall clock on eight shared cores and 141 minutes of CPU time, so about 75 minutes are expected on two
-cores. With the skew calibrator added, lint, elab and test of a run on a fresh clone with an empty
-HOME passed within 17 minutes (155 tests, 36 of them the skew calibrator's); the whole run with both
-blocks has not been timed. The skew calibrator adds about 8 CPU minutes of tests and 5 of mutants.
+each run even when an earlier one fails. It starts the build of the coverage benches in the
+background first, so that the long Verilator compile runs beside lint, elab, test, formal and
+mutants, and each step prints its wall clock and CPU time. The figures below were taken at four jobs
+on a shared eight-core machine (load average 17 to 26), one step at a time, before the skew
+calibrator's coverage and proofs joined the run. The skew calibrator's coverage adds about 6 minutes
+of wall clock and 20 of CPU time at four jobs, and its proofs about 2 minutes.
+
+| Step | Wall clock | CPU time |
+|---|---|---|
+| Coverage build, beside the steps below | 35 min | 28 min |
+| `make lint` | 41 s | under 1 min |
+| `make elab` | 2 s | under 1 min |
+| `make test` | 24 min | 32 min |
+| `make formal` (two jobs) | 11 min | 9 min |
+| `make mutants` | 3.5 min | 12 min |
+| `make coverage` of the INL engine (54 runs, spurs the longest at 22 min) | 48 min | 139 min |
+
+The whole run takes about 240 CPU minutes, so on an idle eight-core machine it is expected to take
+about an hour, and on two cores it would not fit in two hours (Known issues).
 
 | Target | What it does |
 |---|---|
@@ -232,8 +257,8 @@ blocks has not been timed. The skew calibrator adds about 8 CPU minutes of tests
 | `make elab` | Synthesis reads each whole block and refuses latches, combinational loops and undriven or multiply driven nets, with the macros as black boxes from their Liberty views (`elab-ost`, `elab-skew`) |
 | `make test` | Unit benches (`dv/unit/`, `dv/skew/unit/`) and top-level tests (`dv/tests/list.txt`, `dv/skew/tests/list.txt`, some also at the small size, and the chained test) in parallel, on fixed seeds, from a random start state, with assertions on; ends with "N passed, M failed". Records and blocks are shortened, and each test says by how much. `TEST_BLOCKS=ost` or `skew` runs one block's tests |
 | `make one TEST=name` | One test, by the name that `make test` reports (`unit-hist`, `identity.2`, `skew-test-identity`) |
-| `make coverage` | Line and branch coverage of the RTL in Verilator over the top-level tests and unit benches, with the exclusions of `dv/coverage/exclusions.txt` and the cover points of the test plan |
-| `make formal` | SymbiYosys proofs at 4 lanes, 5 tables and 6-bit codes |
+| `make coverage` | Line and branch coverage of the RTL in Verilator over the top-level tests and unit benches, with the exclusions and cover points of each block (`coverage-ost` with `dv/coverage/`, `coverage-skew` with `dv/skew/coverage/`); fails if either block fails |
+| `make formal` | SymbiYosys proofs of the INL engine at 4 lanes, 5 tables and 6-bit codes, then of the skew calibrator at 4 slots and 5 taps (`formal-skew`) |
 | `make mutants` | Runs the deliberate faults of `dv/mutants/mutants.tsv` and `dv/skew/mutants/mutants.tsv`, each in a copy of the tree, against the tests named in its row; row 18 of the first is proven equivalent and row 19 of the second waived (`mutants-ost`, `mutants-skew`) |
 | `make model-selftest` | The model's hand-computed cases |
 | `make synth` | Full-size synthesis for ASAP7 at the slow corner and 575 MHz; reports in `build/synth/` |
@@ -248,9 +273,13 @@ blocks has not been timed. The skew calibrator adds about 8 CPU minutes of tests
 | `make spurs-acceptance` | One relative round on the RTL at 2^20-word records with sine captures before and after it, then the spur measurement (about 4 minutes and 2.6 GB); `SPUR_INPUT=uniform`, `SPUR_SEED` and `SPUR_RECORD_LOG2` change the run |
 | `make spurs-margin` | The same round on the model alone at the default 2^32-word record, over 100 random plants under random broadband input (about a minute) |
 | `make synth-skew` | Full-size synthesis of the skew calibrator for ASAP7 at the slow corner and 575 MHz; reports in `build/synth-skew/` |
-| `make skew-acceptance` | The skew calibrator's convergence acceptance on the RTL: 2^26 words on the acceptance plant, then the sine captures and the spur measurement (about 30 minutes) |
-| `make skew-study` | The closed-loop cases of the skew calibrator's numerics on the model (about 14 minutes at `SKEW_JOBS=3`) |
-| `make skew-margin` | Random acceptance plants on the model at 2^26 words each (`SKEW_PLANTS`, 100 by default, about an hour at `SKEW_JOBS=4`) |
+| `make pnr-skew` | The skew calibrator's sign-off, outside the CI run: `synth-skew`, `layout-skew`, `signoff-skew`, `equivalence-skew`, `gate-sim-skew` and `reset-check-skew` in turn, as `make pnr` does; about 20 minutes on three cores, and about 8 GB for the equivalence |
+| `make program` | Assembles the skew calibrator's update program from `rtl/skew/ost_skew_update.prog` into `rtl/skew/ost_skew_update_program.sv`; lint fails on a stale table |
+| `make skew-acceptance` | The skew calibrator's convergence acceptance on the RTL: 2^26 words on the acceptance plant, then the sine captures and the spur measurement (about 30 minutes); `SKEW_INPUT=noise` runs it on band-limited noise |
+| `make skew-longest` | One whole 2^24-word block at full scale on the RTL, with the statistics, result and sets read back against the model (about 2 minutes) |
+| `make skew-study` | The closed-loop cases of the skew calibrator's numerics on the model (about an hour at `SKEW_JOBS=3`) |
+| `make skew-margin` | Random acceptance plants on the model at 2^26 words each (`SKEW_PLANTS`, 100 by default; `SKEW_INPUT=noise` for band-limited noise; about 1.5 hours for both inputs at eight jobs) |
+| `make skew-plant-check` | The plant's band-limited noise against its request |
 | `make skew-vtest-NAME` | One skew calibrator top-level test built in Verilator |
 
 Tests listed in `dv/tests/known_failures.txt` or `dv/skew/tests/known_failures.txt` still run and are
@@ -267,3 +296,4 @@ Tool versions, and which tool runs each step, are given in `tools/README.rst`.
 | A front end that breaks the 16-cycle cal_ack rule is not detected | abs_latency shows that 24 cycles of undelayed latency let 8 user words into each window and move the table by up to 2.1 LSB, and the calibration is still accepted. |
 | The design review's offset case is checked on the RTL only on average | abs_review_offset runs it on the RTL at 2^20 words. Sub-ADCs 0 and 1 agree within 0.042 LSB at equal inputs, and the relative round moves sub-ADC 0 by -0.026 LSB on average, but single entries differ by up to 1.6 LSB, because the reference histograms of both records sample a random sub-ADC each word. The 0.25 LSB limit on every entry is checked on exact histograms in the model (abs_curve). |
 | Formal proofs leave parts out | The solver and build, solver reads of the histograms, slot order and overrange handling on the output path, and production sizes are not in the proofs. The guard window, the taps and the reference LFSR are proven with the slot order at reset, and the bound on a histogram window read that meets a clear at 4-bit codes only. The histogram sum is proven directly at 4-bit codes and through the per-bin count at 6-bit codes. *Ostrich-CAL verification*, section *Formal*, lists what each proof covers. |
+| The continuous-integration run does not fit two cores | It takes about 240 CPU minutes with both blocks, most of it in the INL engine's coverage runs, whose testbench spends most of each cycle on nonblocking assignments in an APB task that Verilator inlines several thousand times. On eight cores it is expected to take about an hour; on two it would exceed the two-hour limit. |
