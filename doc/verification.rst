@@ -1008,7 +1008,15 @@ ends in ``return`` (a reduced case shows the same). This also leaves the opcode 
 package uncounted. Two lines of each constant function of ``ost_skew_fir`` stay in the measure as
 well, because each occurs twice in the file and the exclusion format cannot name it.
 
-Layout, equivalence and the gate-level run have not been run for the skew calibrator.
+``make pnr-skew`` ran on the final RTL of this version. Synthesis gave 250,177 cells, the whole
+block was laid out at full size with 308,576 of 308,576 signal nets routed and no router violation,
+setup slack was +91.1 ps at WC and +426.5 ps at BC and hold slack +43.9 ps and +19.4 ps, the
+synthesized and the routed netlists were proven equivalent to the RTL, the identity test passed on
+the synthesized netlist from unknown register values, and the control outputs were low in the
+fourth reset cycle and known for the 16 idle cycles after it. The equivalence job lets an unknown
+value of the reference take any value, because two array reads of the RTL (the statistics' operand
+pick and one read of the update engine) can index past an array's end, so the proof says nothing
+where the RTL holds x.
 
 Formal proofs
 -------------

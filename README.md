@@ -248,8 +248,10 @@ of wall clock and 20 of CPU time at four jobs, and its proofs about 2 minutes.
 | `make mutants` | 3.5 min | 12 min |
 | `make coverage` of the INL engine (54 runs, spurs the longest at 22 min) | 48 min | 139 min |
 
-The whole run takes about 240 CPU minutes, so on an idle eight-core machine it is expected to take
-about an hour, and on two cores it would not fit in two hours (Known issues).
+The whole run with both blocks, on a fresh clone with an empty HOME and eight cores shared with a
+layout equivalence check, passed in 40 minutes of wall clock: test 6 minutes (158 passed), formal 6,
+mutants 3, and coverage 24 minutes of runs after a 16-minute build that ran beside the other steps.
+It takes about 240 CPU minutes, so on two cores it would not fit in two hours (Known issues).
 
 | Target | What it does |
 |---|---|
