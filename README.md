@@ -184,9 +184,9 @@ register header is `sw/ost_skew_regs.h`.
 
 The skew calibrator adapts on band-limited noise as well as on the multitone, and its closure flow
 (coverage, formal proofs, layout, equivalence, the gate-level run and the reset check) runs and
-passes. It is not yet named a release: the figures below were measured across the last changes of
-this version rather than on one final tree, as the notes in each row say. Each figure names the
-make target that measured it.
+passes. It is not yet named a release, because its equivalence proof is blind where two array reads
+of the RTL can index past an array's end (Known issues). Each figure names the make target that
+measured it.
 
 | Requirement | Measured | Target |
 |---|---|---|
@@ -203,6 +203,7 @@ make target that measured it.
 | The INL engine feeding the skew calibrator, every word equal to the two models chained, `tuser` passed through | 52,348 words equal, two INL commits and five skew commits | `make test` (skew-test-chain) |
 | 575 MHz at the ASAP7 slow corner | 250,177 cells, 50,588 of them registers, area 37,774 um2; met with 18 ps to spare beyond the 50 ps uncertainty by the estimate of layout that synthesis makes (Known issues) | `make synth-skew` |
 | Layout with every net routed, no router violation, no negative slack at WC and BC | Laid out whole at full size: 308,576 of 308,576 signal nets routed, 0 router violations, setup +91.1 ps at WC and +426.5 ps at BC, hold +43.9 ps and +19.4 ps, 271,860 cells, 39,683 um2, die 291.7 um square | `make pnr-skew` |
+| Netlists equal to the RTL, a top-level test on the netlist, control outputs known after reset | Synthesized and routed netlists proven equivalent (with the reference's unknown values free, Known issues); identity passes on the synthesized netlist from unknown register values; control outputs low in the fourth reset cycle and known for 16 idle cycles after it | `make pnr-skew` |
 | Line and branch coverage of at least 90%, the test plan's cover points | 99.1% of lines (1,685 of 1,700), 98.6% of branches (290 of 294), 22 of 22 cover points, 14 exclusions with reasons | `make coverage` (coverage-skew) |
 | Formal proofs at a small size | 13 SymbiYosys tasks at 4 slots and 5 taps, all unbounded: one set a word with the marker at the switch, a selected commit completes once, the boundary timeout and fence, no used block or update overlapping a commit, the update at its fixed latency, block word counts, operand ranges, each accumulator exact and without overflow at 2^24 words, one APB wait state | `make formal` (formal-skew) |
 | 30 mutants drawn across the units | 29 killed, 1 waived (row 19, whose quotient the residual test keeps from every output) | `make mutants` |
