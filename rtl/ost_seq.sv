@@ -543,7 +543,7 @@ module ost_seq #(
     end
   end
 
-  assign cal_req = cal_req_q && rst_n;
+  assign cal_req = cal_req_q;
 
   // Consecutive cycles with ack high, saturating at the window. A word leaves the guard delay
   // line together with the ack of its own cycle + 16, so the 32 cycles before make up its window.
