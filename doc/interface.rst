@@ -39,11 +39,13 @@ rising edge. Both resets are synchronous.
 Block reset
 -----------
 
-``rst_n`` low resets every control register. While it is low, ``m_axis_tvalid``, ``cal_req`` and
-``irq`` are low, ``pready`` is low (no APB transfer completes) and ADC words are ignored. The first
-four are gated by ``rst_n`` after their registers, so they are low from the first cycle of the reset.
-The path from ``rst_n`` to these outputs is a combinational path through the block, timed by the
-input and output delays of the layout constraints.
+``rst_n`` low resets every control register. While it is low, ``m_axis_tvalid`` and ``irq`` are
+low, ``pready`` is low (no APB transfer completes) and ADC words are ignored. These three are gated
+by ``rst_n`` after their registers, so they are low from the first cycle of the reset. The path from
+``rst_n`` to them is a combinational path through the block, timed by the input and output delays of
+the layout constraints. ``cal_req`` crosses into the front-end controller's clock domain and is
+driven by its register alone, so it is low from the second cycle of a reset and may still be high in
+the first.
 
 The first cycle with ``rst_n`` high is init cycle 0. The init sweep then runs for 2,048 cycles
 (cycles 0 to 2047). It writes the identity entry (code k gives k.0, that is 16k) into every word of
@@ -429,8 +431,8 @@ guard delay) even with a front end that answers at once. A calibration that star
 of the one before it still runs (after an ACK_TIMEOUT) first waits for that clear, which can add
 up to 2,052 cycles. An ``ACK_TIMEOUT`` below these figures plus the front end's response time ends
 the calibration with ACK_TIMEOUT.
-``cal_req`` is low in relative mode, while ``rst_n`` is low, and from the cycle after a calibration
-reset, and ``cal_ack`` is ignored outside absolute calibrations.
+``cal_req`` is low in relative mode, from the second cycle of a block reset, and from the cycle after
+a calibration reset, and ``cal_ack`` is ignored outside absolute calibrations.
 
 The calibration sine must not be locked to the word rate. A sine locked near a ratio of small
 integers leaves the code density uneven and is caught only in part by TONE_LOCKED. A record taken
