@@ -159,7 +159,8 @@ with their pipelines, or about 10,600. The host slot costs one cycle in 16 of th
 Scheduler
 =========
 
-ost_seq runs each calibration: CLEAR (2,048 cycles, started no sooner than 4 cycles after the end of
+ost_seq runs each calibration: CLEAR (2,049 cycles, the 2,048 bin-pair writes after a first cycle in
+which the histograms take no word and no read, started no sooner than 4 cycles after the end of
 the init sweep or of the previous clear, so that a window read waiting for a clear completes before
 the next one), ACCUMULATE until ost_hist reports 2^L eligible
 words, STATS (with the prepass in absolute mode), CLAIM (one cycle), SOLVE (matching or the table

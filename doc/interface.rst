@@ -27,8 +27,10 @@ The registers keep the production layout at every size. In a smaller instance th
 to sub-ADCs or codes it does not have read 0 and ignore writes: ``LANE_MASK`` holds LANES bits,
 ``ORDER_*``, ``MAP*`` and ``LANE_GEN*`` show LANES slots or sub-ADCs, and ``LIM_MIN_SPAN`` holds
 CODE_W + 1 bits with the reset value 2^(CODE_W-4), a sixteenth of the code range. ``CMD.LANE`` keeps
-its four bits, and a COMMIT to a lane of LANES or above is refused with NOT_ALLOWED. The
-windows hold 2^CODE_W bins and 2^(CODE_W-1) table words, repeated through the window's address range.
+its four bits, and a COMMIT to a lane of LANES or above is refused with NOT_ALLOWED. Each
+``ORDER_PENDING`` field keeps its four bits, and ORDER_APPLY refuses a sub-ADC of LANES or above
+with code NOT_PERMUTATION. The windows hold 2^CODE_W bins and 2^(CODE_W-1) table words, repeated
+through the window's address range.
 
 Clock and resets
 ================
@@ -48,10 +50,10 @@ driven by its register alone, so it is low from the second cycle of a reset and 
 the first.
 
 The first cycle with ``rst_n`` high is init cycle 0. The init sweep then runs for 2,048 cycles
-(cycles 0 to 2047). It writes the identity entry (code k gives k.0, that is 16k) into every word of
-all 17 tables and clears both histograms. The map returns to sub-ADC i on table i, with table 16
-spare in state FREE, the map generation and every lane generation to 0, and the common curve to
-identity. The registers take their reset values.
+(2^(CODE_W-1) in general, cycles 0 to 2047). It writes the identity entry (code k gives k.0, that is
+16k) into every word of all 17 tables and clears both histograms. The map returns to sub-ADC i on
+table i, with table 16 spare in state FREE, the map generation and every lane generation to 0, and
+the common curve to identity. The registers take their reset values.
 
 During the sweep, register accesses complete at once, ADC words are ignored and window accesses wait
 (``pready`` low). The first ADC word taken is the one presented in cycle 2048, so its corrected
@@ -63,8 +65,10 @@ Calibration reset
 
 Writing 1 to ``CTRL.CAL_RESET`` resets the scheduler, histogram, solver and build control in the
 following cycle. It aborts any accumulation, solve or build, and records RESET_ABORT in
-``STATUS.RESULT`` if a calibration was in progress, from its clear up to the selection of its commit
-word. An armed commit whose word has not been selected
+``STATUS.RESULT`` if a round was running, a calibration that waits for its clear or for a curve pass
+included, unless the reset's command cycle selects the commit word of its calibration. An eligible
+word that reaches the histograms after the command cycle of a calibration reset is not counted. An
+armed commit whose word has not been selected
 is disarmed. The spare is then classified by its content: a build result (in BUILD, READY or ARMED)
 becomes FREE, a revert returns to PREVIOUS and a host load to HOST. A commit whose word was selected
 completes. A histogram clear that has started runs to its end, and so does a clear whose first
@@ -128,6 +132,8 @@ The host writes ``ORDER_PENDING`` and then ``CMD.ORDER_APPLY``. If ``ORDER_PENDI
 permutation, the order changes at the first valid word presented in the command cycle or later, and
 applies to every slot of that word and every later word. Otherwise the command is refused with
 ``CMD_STATUS`` code NOT_PERMUTATION and nothing changes. Reset order: slot s carries sub-ADC s.
+``ORDER_ACTIVE`` shows the applied order from the cycle after the command cycle of ORDER_APPLY, even
+before the first word it applies to.
 
 Overrange handling
 ------------------
@@ -241,6 +247,10 @@ Where requests meet
   is the cycle in which the word is presented disarms the commit first, so that word is not
   selected.
 * A calibration reset in the same cycle as the selection: the selection wins and the commit completes.
+* COMMIT, REVERT, CLAIM, RELEASE or DISCARD in the selection cycle: the spare is still ARMED, and the
+  command is refused with code NOT_ALLOWED.
+* A host command for the spare in the cycle in which the scheduler arms a build's commit, or frees
+  the spare of a refused build, is refused with code BUSY, as against the claim.
 * A write of 1 to an ``IRQ_STATUS`` bit and an event of that bit in the write's access phase: the
   event wins and the bit reads 1 after the write, so no event is lost. The write clears events of
   earlier cycles.
@@ -256,22 +266,25 @@ Histograms and calibration
 Record
 ------
 
-For each target sub-ADC the scheduler clears both histograms (2,048 cycles), then accumulates a record
-of 2^L eligible words, where L is ``RECORD_LOG2``. The record's first word is the first valid word
-after the record opens, and its word index is stored in ``RECORD_INDEX``. In relative mode every
-valid word from the first word on is eligible until the record is full. In absolute mode a word must
-also meet the guard window of the calibration sine handshake. The reset value of L is
-32, the record that one relative round needs for a 20 dB fall of the interleaving spurs on random
-broadband input with margin, because shorter records leave histogram sampling noise of the same
-order as the residual mismatch. A record then takes 7.5 s a sub-ADC. The record opens a few
-cycles after the clear ends, and ``RECORD_INDEX`` tells which word was first.
+For each target sub-ADC the scheduler clears both histograms (2,049 cycles, 2^(CODE_W-1) + 1 in
+general), then accumulates a record of 2^L eligible words, where L is ``RECORD_LOG2``. The word
+index of the record's first word is stored in ``RECORD_INDEX``. In relative mode every valid word
+from the first word on is eligible until the record is full. In absolute mode a word must also meet
+the guard window of the calibration sine handshake. The reset value of L is 32, the record that one
+relative round needs for a 20 dB fall of the interleaving spurs on random broadband input with
+margin, because shorter records leave histogram sampling noise of the same order as the residual
+mismatch. A record then takes 7.5 s a sub-ADC. The record opens in the first cycle after the clear
+in which no commit is armed, the spare is in FREE or PREVIOUS, no command for the spare has its
+command cycle, no table window write reaches the spare and, in absolute mode, ``cal_req`` is high.
+Its first word is the first valid word presented in that cycle or later. ``ACCEPTED_COUNT``,
+``ELIGIBLE_COUNT`` and ``OVERRANGE_COUNT`` are cleared in the first cycle of the clear.
 
 The first cycle of the clear (the cycle in which it is started) is the cycle after the first cycle,
 from the calibration start on, in which no commit is armed, the spare is in FREE or PREVIOUS, no
-CLAIM, COMMIT, REVERT or CANCEL is carried out and no table window write reaches the spare, and the
-histograms have been out of the init sweep and out of any clear for 4 cycles. When all of this
-already holds at the calibration start, the clear starts in the cycle after it, two cycles after the
-command cycle of START.
+COMMIT, REVERT, CANCEL, CLAIM, RELEASE or DISCARD has its command cycle, carried out or refused, no
+table window write reaches the spare, and the histograms have been out of the init sweep and out of
+any clear in the 4 cycles before it. When all of this already holds at the calibration start, the
+clear starts in the cycle after it, two cycles after the command cycle of START.
 
 Each eligible word gives two samples: the target sub-ADC's handled code to the target histogram, and
 the handled code of the reference sub-ADC to the reference histogram. Both are raw codes, never
@@ -417,20 +430,20 @@ end with more latency than that delays its ``cal_ack`` to match.
 Two timers apply, and an ``ACK_TIMEOUT`` of 0 disables both:
 
 * Step 1 fails when ack is still high in cycle s + ``ACK_TIMEOUT``.
-* While ``cal_req`` is high and the record is not full, the progress timer counts from the later of
-  the cycle in which ``cal_req`` rose and the cycle in which the last eligible word reached the
-  histograms. The calibration fails when the timer reaches ``ACK_TIMEOUT``. This bounds the wait
-  for ack after the request, every pause, and a ``cal_ack`` that toggles too fast to let any word
-  through the guard window.
+* While ``cal_req`` is high and the record is not full, a progress timer runs. The calibration fails
+  in cycle r + ``ACK_TIMEOUT``, r being the later of the first cycle with ``cal_req`` high and the
+  cycle in which the last eligible word reached the histograms. This bounds the wait for ack after
+  the request, every pause, and a ``cal_ack`` that toggles too fast to let any word through the
+  guard window.
 
 A calibration that fails either way ends with ACK_TIMEOUT, and ``cal_req`` falls in the next cycle.
-A histogram clear that is running then runs on to its end.
-``cal_req`` rises at the calibration start, and no word is eligible before the record opens, so
-the first eligible word reaches the histograms about 2,090 cycles after the rise (the clear and the
-guard delay) even with a front end that answers at once. A calibration that starts while the clear
-of the one before it still runs (after an ACK_TIMEOUT) first waits for that clear, which can add
-up to 2,052 cycles. An ``ACK_TIMEOUT`` below these figures plus the front end's response time ends
-the calibration with ACK_TIMEOUT.
+A histogram clear that is running then runs on to its end. ``cal_req`` rises in the cycle after the
+first cycle from s on with ack low, and no word is eligible before the record opens, so the first
+eligible word reaches the histograms about 2,090 cycles after the rise (the clear and the guard
+delay) even with a front end that answers at once. A calibration that starts while the clear of the
+one before it still runs (after an ACK_TIMEOUT) first waits for that clear, which can add up to
+2,052 cycles. An ``ACK_TIMEOUT`` below these figures plus the front end's response time ends the
+calibration with ACK_TIMEOUT.
 ``cal_req`` is low in relative mode, from the second cycle of a block reset, and from the cycle after
 a calibration reset, and ``cal_ack`` is ignored outside absolute calibrations.
 
@@ -471,7 +484,11 @@ Whether a field value is refused is decided from the setup phase, except for STA
 refused by the scheduler's state in the access phase.
 A register read returns the register as it stands in the setup phase. A read whose setup phase is a
 command cycle sees that command's result in ``CMD_STATUS`` and ``STATUS.BUSY`` only. A window access
-completes (``pready`` high) in the cycle after the unit behind the window answers.
+completes (``pready`` high) in the cycle after the unit behind the window answers. Accesses refused
+for their address, a read-only target, the histogram window or partial strobes complete in the
+access phase. A table window write completes within 8 cycles of its access phase outside the init
+sweep. It is judged against the spare as it stands in its first access cycle, or in the next cycle if
+the scheduler claims, frees or arms the spare in that one.
 
 Table window
 ------------
@@ -582,11 +599,14 @@ CMD_REFUSED      A command is refused
 ROUND_DONE       The last calibration of the round's mask ends, after a STOP taken during it
                  too, and with CONTINUOUS set at the end of every round. START with an empty
                  mask sets it at once. A round that STOP ends before its last lane, or that the
-                 calibration reset ends, sets no ROUND_DONE.
+                 calibration reset ends, sets no ROUND_DONE, even when the reset's command cycle
+                 selects the commit word of its last calibration, which still sets CAL_DONE.
 ================ ================================================================================
 
 ``SEQ_STATE`` encodes 0 IDLE, 1 CLEAR, 2 ACCUMULATE, 3 STATS, 4 CLAIM, 5 SOLVE,
-6 WAIT_COMMIT, 7 CURVE. ``STATUS.BUSY`` is high while a round runs (from the command cycle of START
+6 WAIT_COMMIT, 7 CURVE. ``SEQ_STATE`` shows the step in progress in the read's setup cycle, so the
+claim cycle reads CLAIM and the arming cycle WAIT_COMMIT, while the spare's state changes from the
+next cycle. ``STATUS.BUSY`` is high while a round runs (from the command cycle of START
 to the end of its last calibration) and while a curve pass runs. A curve pass that runs on after a
 calibration reset shows SEQ_STATE CURVE until it ends, unless a START has been taken meanwhile, whose
 calibration shows CLEAR while it waits for the pass. INIT_BUSY is high during the init sweep.

@@ -205,9 +205,9 @@ armed. The pass computes Lf(j) of the reference histogram and writes::
     T(j) = floor((Lf(j) + 16) / 32) + 16                 (j = 1 to 4095)
 
 T(j) then is transition level j in units of 1/32 LSB, rounded to nearest, and T(0) = T(1) - 32
-because Lf(1) = 0. ``STATUS.CURVE_VALID`` falls at the start of the pass and rises at its end. A
-curve pass that has started always runs to its end, a calibration reset included, so the curve is
-never left half written.
+because Lf(1) = 0. ``STATUS.CURVE_VALID`` falls in the second cycle of the pass and rises in its
+last, while ``SEQ_STATE`` shows CURVE. A curve pass that has started always runs to its end, a
+calibration reset included, so the curve is never left half written.
 
 Accuracy
 --------

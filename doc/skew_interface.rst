@@ -31,11 +31,13 @@ There is one clock, ``clk``, nominally 575 MHz, and the APB port runs on it.
 ``rst_n`` is a synchronous, active-low reset of the whole block. It returns every parameter of the
 live, pending and previous sets to zero (the identity), the generation to 0, the word index to 0,
 every register to its reset value (so adaptation is stopped and correction is on), every counter and
-status bit to zero (``STATUS`` reads 0x20, ACQUISITION alone high), and ends any block, update and commit. While ``rst_n`` is low ``m_axis_tvalid``
-is low, no input word is taken, ``pready`` and ``pslverr`` are low and no APB access is taken. Words
-presented in the 12 cycles before ``rst_n`` falls never leave the block. The first word presented in
-the cycle after ``rst_n`` rises is taken and treated as the first word after a gap. An APB access whose setup phase is in the first cycle after ``rst_n`` rises, or that was held
-in its setup phase through the end of reset, is served normally.
+status bit to zero (``STATUS`` reads 0x20, ACQUISITION alone high), and ends any block, update and
+commit. While ``rst_n`` is low ``m_axis_tvalid`` is low, no input word is taken, ``pready`` and
+``pslverr`` are low and no APB access is taken. Words presented in the 12 cycles before ``rst_n``
+falls never leave the block. The first word presented in the first cycle with ``rst_n`` high is
+taken and treated as the first word after a gap. An APB access whose setup phase is in the first
+cycle with ``rst_n`` high, or that was held in its setup phase through the end of reset, is served
+normally.
 
 The restart bit ``CTRL.RESTART`` acts in the cycle after its APB access phase (the command cycle).
 It ends a block in progress with DISCARDED, abandons an update in progress (DISCARDED), disarms a

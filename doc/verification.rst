@@ -86,7 +86,7 @@ order_change           ORDER_APPLY during accumulation takes effect at the comma
                        leaves the histograms unaffected
 seams                  A sub-ADC 2 LSB off the others on a partial span is accepted with continuous
                        seams
-clear_timing           Reset to first output and the 2,048-cycle histogram clear
+clear_timing           Reset to first output and the 2,049-cycle histogram clear
 reset_mid_traffic      rst_n alone in mid-traffic and in calibrations, then a register and a window
                        access in init cycle 0
 reset_phases           rst_n and the calibration reset, each alone, in CLEAR, ACCUMULATE, STATS,
@@ -861,7 +861,7 @@ What the proofs leave out
   or 2 words long and ``ACK_TIMEOUT`` is at most 8, so the timer's count above 9 is not reached.
   The guard window and the gate are proven in the feed harness, where the record and the timers
   are the real ones.
-* The progress bounds hold for the assumed answer bounds only. With the production clear of 2,048
+* The progress bounds hold for the assumed answer bounds only. With the production clear of 2,049
   cycles, records of 2^L words and a host that may hold the spare, a calibration can wait much
   longer or, in relative mode with the spare held, without end. Those bounds are not checked in
   simulation.

@@ -99,7 +99,7 @@ and BC (FF, 0.77 V, 25 C) corners, with the same 50 ps.
 | Register bits unknown after four clocks of reset | 12,712 in 175 registers, datapath registers and the registers' access state (`u_regs.primed_q`, `kind_q`, `error_q`), which takes the APB inputs in the last reset cycle | `make reset-check` |
 | Control outputs in and after reset, from unknown values | low in the fourth reset cycle, known in the 16 idle cycles after it | `make reset-check` |
 | Reset to first output | word presented in init cycle 2,048 appears in cycle 2,054 | `make test` (identity) |
-| Histogram clear | 2,048 cycles | `make test` (clear_timing) |
+| Histogram clear | 2,049 cycles, the record's first word being the one presented 2,051 cycles after the START command cycle | `make test` (clear_timing) |
 | One-round spur fall, INL scaled by sin(2 pi i/16), exact histograms | 41.1 dB (a reference after correction gives 14.4 dB) | `make test` (plan_spur) |
 | Common-curve drift over 100 relative rounds, 2^24-word records | 0.21 LSB rms (a reference after correction gives 5.7 LSB rms) | `make test` (plan_drift) |
 | Spur fall at other records under random broadband input, worst and median of the largest spur over 20 plants | 2^26: 14.7 and 17.8 dB, 2^28: 18.3 and 23.4 dB, 2^30: 21.4 and 27.7 dB (100 plants) | `make spurs-margin SPUR_MARGIN_RECORD_LOG2=L` |
