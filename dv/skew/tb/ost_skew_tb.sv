@@ -252,13 +252,13 @@ module ost_skew_tb #(
       if (m_axis_tdata !== expected_data[DATA_W-1:0]) begin
         for (int s = 0; s < SLOTS; s++)
         if (m_axis_tdata[s*SAMPLE_W+:SAMPLE_W] !== expected_data[s*SAMPLE_W+:SAMPLE_W])
-          fail($sformatf(
-               "word %0d slot %0d: 0x%04h, expected 0x%04h",
-               skew_model_out_index(),
-               s,
-               m_axis_tdata[s*SAMPLE_W+:SAMPLE_W],
-               expected_data[s*SAMPLE_W+:SAMPLE_W]
-               ));
+          fail_word($sformatf(
+                    "word %0d slot %0d: 0x%04h, expected 0x%04h",
+                    skew_model_out_index(),
+                    s,
+                    m_axis_tdata[s*SAMPLE_W+:SAMPLE_W],
+                    expected_data[s*SAMPLE_W+:SAMPLE_W]
+                    ));
       end
       if (m_axis_tuser[TUSER_W-1:0] !== expected_user[TUSER_W-1:0])
         fail($sformatf(

@@ -2,17 +2,21 @@ function automatic int last_code_of(input logic [31:0] status);
   return int'(status[10:8]);
 endfunction
 
-// a nonzero live set, so that a hold that touched it would show
-task automatic commit_random_live(output param_set_t live);
+task automatic commit_live(input param_set_t live);
   longint commits;
-  for (int kind = 0; kind < PARAM_KINDS; kind++)
-    for (int slot = 0; slot < SLOTS; slot++) live[kind][slot] = PARAM_W'(skew_random(801) - 400);
   load_pending(live);
   reg_write(ADDR_CTRL, 0);
   commits = skew_model_query(QUERY_COMMITS);
   command(CMD_COMMIT);
   wait_commit(commits, 4000);
   wait_cycles(4);
+endtask
+
+// a nonzero live set, so that a hold that touched it would show
+task automatic commit_random_live(output param_set_t live);
+  for (int kind = 0; kind < PARAM_KINDS; kind++)
+    for (int slot = 0; slot < SLOTS; slot++) live[kind][slot] = PARAM_W'(skew_random(801) - 400);
+  commit_live(live);
 endtask
 
 // one block at the shortest length, adaptation stopped at its result
@@ -314,4 +318,127 @@ task automatic test_hold_locked_pair();
     expect_hold(CODE_LOCKED, live, 1'b0, $sformatf(
                 "tones at 0.1 and 0.4 fs, phase sum %.1f", phases[i][0] + phases[i][1]));
   end
+endtask
+
+// delay hold bounds of the update law, relative
+localparam longint HIGH_BAND_LAG1_MEAN = -(64'sd7 << 21);
+localparam longint WEAK_DELAY_SENSITIVITY = 64'sd1 << 18;
+
+localparam real HIGH_BAND_TONES[2] = '{0.43, 0.451};
+localparam real BELOW_HIGH_BAND_TONE = 0.415;
+localparam real HIGH_BAND_AMPLITUDE_LSB = 1500.0;
+localparam int HIGH_BAND_BLOCKS = 3;
+localparam int DELAY_RAMP_START = -50;
+localparam int DELAY_RAMP_STEP = 7;
+
+localparam int STATS_LAG1 = 'h080;
+localparam int STATS_DELAY_SENSITIVITY = 'h2A8;
+
+// div and sdiv of the update law
+function automatic longint law_ratio(input longint dividend, input longint divisor);
+  int shift;
+  longint a;
+  longint b;
+  if (divisor <= 0) return 0;
+  shift = $clog2(divisor + 1) - 32;
+  if (shift < 0) shift = 0;
+  a = dividend >>> shift;
+  b = divisor >>> shift;
+  if (a >= 2 * b) return (64'sd1 << 25) - 1;
+  return (a <<< 24) / b;
+endfunction
+
+function automatic longint law_signed_ratio(input longint dividend, input longint divisor);
+  return dividend < 0 ? -law_ratio(-dividend, divisor) : law_ratio(dividend, divisor);
+endfunction
+
+task automatic read_statistic(input int offset, output longint value);
+  logic [31:0] low;
+  logic [31:0] high;
+  reg_read(ADDR_STATS + APB_ADDR_W'(offset), low);
+  reg_read(ADDR_STATS + APB_ADDR_W'(offset + 4), high);
+  value = {high, low};
+endtask
+
+// m_1 and k_1 of the last whole block, from its statistics window
+task automatic delay_hold_terms(output longint lag1_mean, output longint sensitivity);
+  longint power[SLOTS];
+  longint lag1;
+  longint total;
+  longint sum;
+  longint products;
+  total = 0;
+  for (int slot = 0; slot < SLOTS; slot++) begin
+    read_statistic(8 * slot, power[slot]);
+    total += power[slot];
+  end
+
+  sum = 0;
+  for (int slot = 0; slot < SLOTS; slot++) begin
+    read_statistic(STATS_LAG1 + 8 * slot, lag1);
+    sum += law_signed_ratio(lag1, (power[slot] + power[(slot+SLOTS-1)%SLOTS]) >>> 1);
+  end
+  lag1_mean = sum >>> $clog2(SLOTS);
+
+  read_statistic(STATS_DELAY_SENSITIVITY, products);
+  sensitivity = law_signed_ratio(products, 2 * (total >>> $clog2(SLOTS)));
+endtask
+
+// A single tone above 0.42 fs gives a lag-1 mean below -7/8, which holds the delay, so the block is
+// NARROWBAND with every step zero. The live delays lie on a ramp, which a delay step would move.
+task automatic test_hold_high_band();
+  param_set_t live;
+  param_set_t after;
+  longint lag1_mean;
+  longint sensitivity;
+  string what;
+  int step;
+  int largest;
+
+  // gain and bandwidth at zero, delays on a ramp
+  zero_set(live);
+  for (int slot = 0; slot < SLOTS; slot++)
+    live[PARAM_DELAY][slot] = PARAM_W'(DELAY_RAMP_START + DELAY_RAMP_STEP * slot);
+  stream_on = 1'b1;
+  source = SOURCE_CODES;
+  commit_live(live);
+
+  // tones above the bound
+  foreach (HIGH_BAND_TONES[i]) begin
+    skew_plant_clear_tones();
+    skew_plant_add_tone(HIGH_BAND_TONES[i], HIGH_BAND_AMPLITUDE_LSB, 0.4);
+    skew_plant_start();
+    source = SOURCE_PLANT;
+    what   = $sformatf("tone at %.3f fs", HIGH_BAND_TONES[i]);
+    for (int block = 0; block < HIGH_BAND_BLOCKS; block++) begin
+      expect_hold(CODE_NARROWBAND, live, 1'b0, what);
+      expect_set(ADDR_PENDING, live, {what, ", new set"});
+      delay_hold_terms(lag1_mean, sensitivity);
+      note($sformatf("%s: m_1 %0d, k_1 %0d", what, lag1_mean, sensitivity));
+      if (lag1_mean >= HIGH_BAND_LAG1_MEAN)
+        fail($sformatf("%s: m_1 %0d not below %0d", what, lag1_mean, HIGH_BAND_LAG1_MEAN));
+      if (sensitivity < WEAK_DELAY_SENSITIVITY && sensitivity > -WEAK_DELAY_SENSITIVITY)
+        fail($sformatf("%s: k_1 %0d holds the delay as well", what, sensitivity));
+    end
+  end
+
+  // a tone just below the bound moves the delays
+  skew_plant_clear_tones();
+  skew_plant_add_tone(BELOW_HIGH_BAND_TONE, HIGH_BAND_AMPLITUDE_LSB, 0.4);
+  skew_plant_start();
+  what = $sformatf("tone at %.3f fs", BELOW_HIGH_BAND_TONE);
+  expect_hold(CODE_NARROWBAND, live, 1'b1, what);
+  delay_hold_terms(lag1_mean, sensitivity);
+  note($sformatf("%s: m_1 %0d, k_1 %0d", what, lag1_mean, sensitivity));
+  if (lag1_mean < HIGH_BAND_LAG1_MEAN)
+    fail($sformatf("%s: m_1 %0d below %0d", what, lag1_mean, HIGH_BAND_LAG1_MEAN));
+  read_set(ADDR_LIVE, after);
+  largest = 0;
+  for (int slot = 0; slot < SLOTS; slot++) begin
+    step = int'(after[PARAM_DELAY][slot]) - int'(live[PARAM_DELAY][slot]);
+    if (step < 0) step = -step;
+    if (step > largest) largest = step;
+  end
+  note($sformatf("%s: largest delay step %0d LSB", what, largest));
+  check(largest > 0, {what, ": no delay moved"});
 endtask

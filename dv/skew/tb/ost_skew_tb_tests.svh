@@ -458,6 +458,7 @@ task automatic run_test(input string name);
     "hold_narrowband": test_hold_narrowband(1'b0);
     "hold_narrowband_adapted": test_hold_narrowband(1'b1);
     "hold_locked_pair": test_hold_locked_pair();
+    "hold_high_band": test_hold_high_band();
     "bandwidth_mismatch": test_bandwidth_mismatch();
     "clamp_limits": test_clamp_limits();
     "commit_pending": test_commit_pending();
