@@ -76,6 +76,13 @@ module ost_skew_update_tb;
   import "DPI-C" function int model_run(int block_log2);
   import "DPI-C" function longint model_lag0_peak();
   import "DPI-C" function int model_narrow();
+  import "DPI-C" function int model_delay_hold();
+  import "DPI-C" function longint model_lag1_mean();
+  import "DPI-C" function longint model_delay_sensitivity();
+  import "DPI-C" function int model_high_band_stats(
+    int above,
+    int block_log2
+  );
   import "DPI-C" function void model_take();
   import "DPI-C" function int model_next(
     int kind,
@@ -756,6 +763,90 @@ module ost_skew_update_tb;
     end
   endtask
 
+  // delay hold bounds of the update law, relative
+  localparam longint HIGH_BAND_LAG1_MEAN = -(64'sd7 << 21);
+  localparam longint WEAK_DELAY_SENSITIVITY = 64'sd1 << 18;
+
+  // plant inputs of the model: a sine above the band of the filters and one just inside it
+  localparam int INPUT_HIGH_BAND = 6;
+  localparam int INPUT_BELOW_HIGH_BAND = 7;
+
+  task automatic ramp_delays();
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        set_live(kind, slot, (kind == 1) ? 7 * slot - 50 : 0);
+      end
+    end
+  endtask
+
+  // the model's run against the delay hold, before the block runs on the update
+  task automatic check_delay_hold(string what, int block_log2, bit held, block_code_e code);
+    int code_now;
+    bit moved;
+    code_now = model_run(block_log2);
+    if (code_now != int'(code)) begin
+      $error("%s: model code %0d, expected %s", what, code_now, code.name());
+      errors++;
+    end
+    if (model_delay_hold() != int'(held) || (model_lag1_mean() < HIGH_BAND_LAG1_MEAN) != held) begin
+      $error("%s: model hold %0d at m_1 %0d, expected %0b", what, model_delay_hold(),
+             model_lag1_mean(), held);
+      errors++;
+    end
+    if (model_delay_sensitivity() < WEAK_DELAY_SENSITIVITY
+        && model_delay_sensitivity() > -WEAK_DELAY_SENSITIVITY) begin
+      $error("%s: k_1 %0d holds the delay alone", what, model_delay_sensitivity());
+      errors++;
+    end
+
+    moved = 1'b0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      bit gain_moved;
+      bit bw_moved;
+      gain_moved = model_next(0, slot) != model_get_live(0, slot);
+      bw_moved   = model_next(2, slot) != model_get_live(2, slot);
+      if (model_next(1, slot) != model_get_live(1, slot)) moved = 1'b1;
+      if (held && (gain_moved || bw_moved)) begin
+        $error("%s: slot %0d gain or bandwidth stepped with the delay held", what, slot);
+        errors++;
+      end
+    end
+    if (moved == held) begin
+      $error("%s: delays moved %0b with the delay held %0b", what, moved, held);
+      errors++;
+    end
+  endtask
+
+  // A lag-1 mean below -7/8 holds the delay as a weak k_1 does, so the block is NARROWBAND with
+  // every step zero. Blocks exactly at the bound and one below it, and sines on either side of
+  // 0.42 fs, each from live delays on a ramp.
+  task automatic high_band_blocks(int seed);
+    for (int above = 0; above < 2; above++) begin
+      int block_log2;
+      block_log2 = $urandom_range(BLOCK_LOG2_MAX, BLOCK_LOG2_MIN + 1);
+      ramp_delays();
+      if (model_high_band_stats(above, block_log2) == 0) begin
+        $error("m_1 bound less %0d: no block found", above);
+        errors++;
+      end
+      check_delay_hold($sformatf("m_1 at the bound less %0d", above), block_log2, above != 0,
+                       (above != 0) ? CODE_NARROWBAND : CODE_UPDATED);
+      run_block(block_log2, CAUSE_NONE, 0);
+    end
+
+    for (int repeat_index = 0; repeat_index < 2; repeat_index++) begin
+      ramp_delays();
+      model_plant_stats(INPUT_HIGH_BAND, seed + 40 + repeat_index, BLOCK_LOG2_MIN);
+      check_delay_hold("sine above 0.42 fs", BLOCK_LOG2_MIN, 1'b1, CODE_NARROWBAND);
+      run_block(BLOCK_LOG2_MIN, CAUSE_NONE, 0);
+
+      ramp_delays();
+      model_plant_stats(INPUT_BELOW_HIGH_BAND, seed + 50 + repeat_index, BLOCK_LOG2_MIN);
+      check_delay_hold("sine below 0.42 fs", BLOCK_LOG2_MIN, 1'b0, CODE_NARROWBAND);
+      run_block(BLOCK_LOG2_MIN, CAUSE_NONE, 0);
+    end
+  endtask
+
   initial begin
     int seed;
     // the simulator's seed drives both sides
@@ -785,6 +876,7 @@ module ost_skew_update_tb;
     two_tone_blocks(seed);
     limit_blocks();
     locked_tone_blocks(seed);
+    high_band_blocks(seed);
     random_blocks(BLOCKS);
     abandon_blocks();
     host_blocks();

@@ -161,7 +161,8 @@ void model_random_stats(int block_log2, int power, int spread, int lock, int cli
 
 // Statistics of a block measured on the plant through the correction with the live set. Inputs:
 // 0 the acceptance multitone, 1 a sine at 0.05 fs, 2 a tone locked at fs/8 under the multitone,
-// 3 a small sine, 4 an overdriven sine, 5 two equal tones at 0.1 and 0.4 fs.
+// 3 a small sine, 4 an overdriven sine, 5 two equal tones at 0.1 and 0.4 fs, 6 a sine near 0.45 fs,
+// above the band of the filters, 7 a sine near 0.415 fs, just inside it.
 void model_plant_stats(int input, int seed, int block_log2) {
   using namespace ost_skew;
   const int slots = bench.config.slots;
@@ -195,6 +196,12 @@ void model_plant_stats(int input, int seed, int block_log2) {
     case 5:
       tones.push_back({0.1, dbfs_amplitude(-7.0), 0.2});
       tones.push_back({0.4, dbfs_amplitude(-7.0), 1.3});
+      break;
+    case 6:
+      tones.push_back({0.45 + 0.001 * random.uniform(), dbfs_amplitude(-1.0), 0.7});
+      break;
+    case 7:
+      tones.push_back({0.415 + 0.001 * random.uniform(), dbfs_amplitude(-1.0), 0.7});
       break;
     default:
       tones = make_multitone(0.02, 0.4, rms, 32, random);
@@ -374,6 +381,79 @@ int model_locked_tone_stats(int seed, int above, int block_log2) {
   return beyond - below < 1e-6 * beyond ? 1 : 0;
 }
 
+// Statistics of a smooth block whose lag-1 mean m_1 lies at the bound of the delay hold, -7 x 2^21.
+// Every slot's lag-1 product moves by one common offset, found by bisection, so that m_1 of the
+// block is exactly at the bound, or with above set one below it. Blocks of 2^13 words or more keep
+// each lag-1 error's step per offset below one, so m_1 takes every value across the bound. Returns
+// 1 when the block reached is the one asked for.
+int model_high_band_stats(int above, int block_log2) {
+  using namespace ost_skew;
+  const int slots = bench.config.slots;
+  const int64_t words = int64_t{1} << block_log2;
+  const int64_t bound = -(int64_t{7} << 21);
+  std::vector<int64_t> power(slots);
+  std::vector<int64_t> ratio1(slots);
+  std::vector<int64_t> ratio2(slots);
+  std::vector<int64_t> sum(slots);
+  std::vector<int64_t> parity(slots);
+  for (int s = 0; s < slots; ++s) {
+    power[s] = (4000 + draw(-8, 8)) * words;
+    ratio1[s] = -57300 + draw(-24, 24);
+    ratio2[s] = 41700 + draw(-2, 2);
+    sum[s] = draw(-8, 8) * (int64_t{1} << (block_log2 / 2));
+    parity[s] = draw(-8, 8) * (int64_t{1} << (block_log2 / 2));
+  }
+  // a, c1, c1', c2, c2', k1 and k2 in 2^-16, and the divisor of each sensitivity
+  const int64_t relative[kSensKinds] = {1300, 650, -650, 7900, 2000, 6550, 650, 0};
+  const int64_t scale[kSensKinds] = {8, 8, 8, 8, 8, 2, 2, 0};
+
+  auto build = [&](int64_t offset) {
+    BlockStats& s = bench.stats;
+    s = BlockStats{};
+    int64_t total = 0;
+    for (int slot = 0; slot < slots; ++slot) {
+      const int64_t own1 = (power[slot] + power[(slot + slots - 1) % slots]) / 2;
+      const int64_t own2 = (power[slot] + power[(slot + slots - 2) % slots]) / 2;
+      s.lag[0][slot] = power[slot];
+      s.lag[1][slot] = own1 / 65536 * ratio1[slot] + offset;
+      s.lag[2][slot] = own2 / 65536 * ratio2[slot];
+      s.sum[slot] = sum[slot];
+      s.parity[slot] = parity[slot];
+      total += power[slot];
+    }
+    const int64_t mean = total / slots;
+    for (int k = 0; k < kSensKinds; ++k) s.sens[k] = mean / 65536 * relative[k] * scale[k];
+    s.clip = 0;
+    s.words = static_cast<uint32_t>(words);
+  };
+  auto lag1_mean = [&](int64_t offset) {
+    build(offset);
+    model_run(block_log2);
+    return bench.result.trace.error_mean[1];
+  };
+
+  // the last offset at or above the bound and the first below it
+  int64_t at = 0;
+  int64_t below = -1;
+  if (lag1_mean(at) < bound) return 0;
+  while (lag1_mean(below) >= bound) {
+    at = below;
+    below *= 2;
+    if (below < -words * 4000) return 0;
+  }
+  while (at - below > 1) {
+    const int64_t middle = below + (at - below) / 2;
+    if (lag1_mean(middle) >= bound) {
+      at = middle;
+    } else {
+      below = middle;
+    }
+  }
+
+  const int64_t reached = lag1_mean(above ? below : at);
+  return reached == (above ? bound - 1 : bound) ? 1 : 0;
+}
+
 void model_set_live(int kind, int slot, int value) {
   bench.live.kind(kind)[slot] = static_cast<int16_t>(value);
 }
@@ -425,6 +505,13 @@ long long model_lag0_peak() {
 }
 
 int model_narrow() { return bench.result.trace.narrow; }
+
+int model_delay_hold() { return bench.result.trace.delay_hold; }
+
+// m_1 and k_1 of the last run, 0 when it stopped before them
+long long model_lag1_mean() { return bench.result.trace.error_mean[1]; }
+
+long long model_delay_sensitivity() { return bench.result.trace.k1; }
 
 int model_next(int kind, int slot) { return bench.result.next.kind(kind)[slot]; }
 
