@@ -52,6 +52,12 @@ module ost_tb #(
   bit check_first_reset_cycle;
   logic [1:0] forced_inputs[longint];
 
+  // cal_req leaves its register with no rst_n gate, so in the first cycle of rst_n it keeps the
+  // value it took at the edge before. That is its value in the cycle before, or high when a test
+  // starts rst_n in the cycle in which cal_req rises.
+  logic cal_req_before;
+  bit reset_at_request_rise;
+
   // output statistics since the last block reset
   longint first_output_cycle;
   longint words_checked;
@@ -166,9 +172,16 @@ module ost_tb #(
             if (m_axis_tvalid) fail("m_axis_tvalid high in the first cycle of rst_n");
             if (psel && penable && pready)
               fail("an APB transfer completed in the first cycle of rst_n");
-            if (cal_req) fail("cal_req high in the first cycle of rst_n");
+            if (cal_req !== (reset_at_request_rise ? 1'b1 : cal_req_before))
+              fail($sformatf(
+                   "cal_req %b in the first cycle of rst_n, %b in the cycle before, expected %b",
+                   cal_req,
+                   cal_req_before,
+                   reset_at_request_rise ? 1'b1 : cal_req_before
+                   ));
             if (irq) fail("irq high in the first cycle of rst_n");
           end
+          reset_at_request_rise = 1'b0;
           model_reset();
           in_reset = 1'b1;
           checking = 1'b1;
@@ -177,7 +190,7 @@ module ost_tb #(
         end else begin
           if (m_axis_tvalid) fail("m_axis_tvalid high during rst_n");
           if (pready) fail("pready high during rst_n");
-          if (cal_req) fail("cal_req high during rst_n");
+          if (cal_req !== 1'b0) fail("cal_req high after the first cycle of rst_n");
           if (irq) fail("irq high during rst_n");
         end
       end else begin
@@ -221,6 +234,7 @@ module ost_tb #(
           end
         end
       end
+      cal_req_before = cal_req;
 
       plant_step();
       for (int lane = 0; lane < LANES; lane++) begin
@@ -722,6 +736,7 @@ module ost_tb #(
     boundary_permille = 0;
     boundary_in_gaps = 1'b0;
     check_first_reset_cycle = 1'b0;
+    reset_at_request_rise = 1'b0;
     trace_words = 0;
     capture_file = 0;
     capture_left = 0;

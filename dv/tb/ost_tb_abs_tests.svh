@@ -832,6 +832,110 @@ task automatic test_abs_budget();
   set_limit(REG_LIM_INL, ABS_LIM_INL);
 endtask
 
+// rst_n from the cycle in which cal_req rises, under full traffic, with irq high and an APB access
+// phase in that cycle, then rst_n while cal_req is high, and an absolute calibration after each
+task automatic test_reset_cal_req();
+  int lane;
+  int result;
+  int cycles;
+  int requests;
+  longint rise;
+  longint reset_start;
+  logic [31:0] status;
+  handshake_setup(lane);
+  check_first_reset_cycle = 1'b1;
+  reg_write(REG_IRQ_ENABLE, 32'h10);
+  host_command(KIND_RELEASE, 0);
+
+  // START, a setup phase in the first cycle of the calibration, then the access phase and rst_n
+  // from the next cycle, in which cal_req rises
+  cycles   = 2 + setup_draw(3);
+  requests = u_responder.requests;
+  start_absolute(16'(1 << lane), 16, random_seed(), 0, ABS_TIMEOUT);
+  rise = start_cycle + 2;
+  note($sformatf(
+       "START in cycle %0d, rst_n low for %0d cycles from cycle %0d", start_cycle, cycles, rise));
+  @(posedge clk);
+  transfers_started <= transfers_started + 1;
+  penable <= 1'b0;
+  pwrite <= 1'b0;
+  paddr <= REG_STATUS;
+  pstrb <= 4'h0;
+  @(posedge clk);
+  if (cal_req) fail("cal_req high in the first cycle of the calibration");
+  if (!irq) fail("irq low after a refused command");
+  if (!m_axis_tvalid) fail("m_axis_tvalid low under full traffic");
+  reset_at_request_rise = 1'b1;
+  penable <= 1'b1;
+  rst_n   <= 1'b0;
+  @(posedge clk);
+  if (cal_req !== 1'b1) fail("cal_req low in the first cycle of rst_n, the cycle of its rise");
+  transfers_ended <= transfers_started;
+  penable <= 1'b0;
+  for (int i = 1; i < cycles; i++) begin
+    @(posedge clk);
+    if (cal_req !== 1'b0) fail($sformatf("cal_req high in cycle %0d of rst_n", i + 1));
+  end
+  rst_n <= 1'b1;
+  init_zero = cycle + 1;
+  commit_policy = 0;
+  boundary_timeout = 0;
+  if (u_responder.requests != requests + 1)
+    fail($sformatf(
+         "%0d rises of cal_req seen, expected one in cycle %0d",
+         u_responder.requests - requests,
+         rise
+         ));
+  else if (u_responder.request_rise != rise || u_responder.request_fall != rise + 1)
+    fail($sformatf(
+         "cal_req high from cycle %0d to %0d, expected in cycle %0d only",
+         u_responder.request_rise,
+         u_responder.request_fall - 1,
+         rise
+         ));
+
+  // the block as the init sweep leaves it
+  wait_init_done();
+  if (first_output_cycle != SWEEP_CYCLES + OUTPUT_LATENCY)
+    fail($sformatf("first output after rst_n in init cycle %0d", first_output_cycle));
+  reg_read(REG_STATUS, status);
+  if (status[STATUS_BUSY]) fail("a calibration runs after rst_n");
+  reg_check(REG_FRONT_END, 32'h0, 32'h3, "FRONT_END after rst_n");
+  check_curve_valid("after rst_n");
+  check_map();
+  abs_limits();
+
+  // rst_n while cal_req is high, in the clear or the record
+  start_absolute(16'(1 << lane), 16, random_seed(), 0, ABS_TIMEOUT);
+  wait_cycles(4);
+  if (u_responder.request_rise != start_cycle + 2)
+    fail($sformatf(
+         "after rst_n cal_req rose in cycle %0d, START in cycle %0d",
+         u_responder.request_rise,
+         start_cycle
+         ));
+  wait_cycles(1 + setup_draw(4000));
+  if (!cal_req) fail("cal_req low before the second rst_n");
+  cycles = 1 + setup_draw(4);
+  block_reset(cycles);
+  reset_start = init_zero - longint'(cycles);
+  if (u_responder.request_fall != reset_start + 1)
+    fail($sformatf(
+         "cal_req low from cycle %0d, rst_n low from cycle %0d",
+         u_responder.request_fall,
+         reset_start
+         ));
+  wait_init_done();
+  abs_limits();
+
+  // a whole calibration after rst_n
+  calibrate_absolute(lane, 16, result);
+  if (result != int'(RESULT_OK)) fail($sformatf("the model refused with %0d", result));
+  if (u_responder.request_rise != start_cycle + 2)
+    fail($sformatf(
+         "cal_req rose in cycle %0d, START in cycle %0d", u_responder.request_rise, start_cycle));
+endtask
+
 // mean difference of two sub-ADCs' tables at equal plant inputs, in LSB
 function automatic real equal_input_difference(input int first, input int second,
                                                input int first_entries[4096],
@@ -1016,7 +1120,7 @@ function automatic bit absolute_test(input string name);
     "abs_one_lane", "abs_curve", "abs_refusals", "abs_ack_glitch", "abs_ack_drop_return",
         "abs_ack_drop", "abs_ack_toggle", "abs_ack_in_clear", "abs_ack_slow_fall",
         "abs_sampled", "abs_latency", "abs_budget", "abs_acceptance", "abs_gated", "abs_curve_reset",
-        "abs_round", "abs_review_offset":
+        "abs_round", "abs_review_offset", "reset_cal_req":
     return 1'b1;
     default: return 1'b0;
   endcase
@@ -1040,6 +1144,7 @@ task automatic run_absolute_test();
     "abs_latency": test_abs_latency();
     "abs_budget": test_abs_budget();
     "abs_review_offset": test_abs_review_offset();
+    "reset_cal_req": test_reset_cal_req();
     default: test_abs_acceptance();
   endcase
 endtask
