@@ -419,6 +419,8 @@ module ost_seq_formal #(
   logic due;
   logic due_q;
   logic refused_q;
+  logic in_reset_q;
+  logic cal_req_next_q;
 
   assign mode_now = start ? cfg.mode : mode_q;
   assign timeout_now = start ? 4'(cfg.ack_timeout) : timeout_q;
@@ -468,6 +470,8 @@ module ost_seq_formal #(
     end
     step_one_age_q <= timer_step(step_one_age);
     progress_age_q <= timer_step(progress_age);
+    in_reset_q <= !rst_n;
+    cal_req_next_q <= u_seq.cal_req_d;
   end
 
   // progress
@@ -528,7 +532,14 @@ module ost_seq_formal #(
   always_ff @(posedge clk) begin
     if (started) begin
 `ifdef PROOF_HANDSHAKE
-      assert (rst_n || !cal_req);
+      // The request leaves from its register alone, so the reset takes it low a cycle late. In
+      // the first reset cycle it shows the value loaded at the last edge before it.
+      if (!rst_n && !in_reset_q) begin
+        assert (cal_req == cal_req_next_q);
+      end
+      if (!rst_n && in_reset_q) begin
+        assert (!cal_req);
+      end
       if (rst_n) begin
         // the timer of the scheduler against the reference
         if (u_seq.timer_enabled_q) begin
@@ -627,6 +638,7 @@ module ost_seq_formal #(
       cover (rst_n && table_ctrl.op == TABLE_OP_ARM_BUILD && mode_q == MODE_ABSOLUTE);
       cover (rst_n && events.cal_done && mode_q == MODE_ABSOLUTE);
       cover (rst_n && hist_ctrl.clear && curve_waited_q);
+      cover (!rst_n && !in_reset_q && cal_req && !cal_req_q);
 `endif
 `ifdef COVER_COMMANDS
       cover (rst_n && command_cycle_q && u_regs.local_status_q);

@@ -24,6 +24,7 @@ module ost_seq_checker #(
     input ost_pkg::cal_mode_e mode,
     input logic [31:0] ack_timeout,
     input logic cal_req,
+    input logic cal_req_next,
     input logic cal_ack_sync,
     input logic gate,
     input logic eligible_word,
@@ -182,8 +183,13 @@ module ost_seq_checker #(
   assign elapsed   = restart ? '0 : since_q;
   assign timer_due = watched && !start && timeout_q != '0 && elapsed == 33'(timeout_q);
 
+  // The request crosses to the front end from its register alone, so the reset takes it low one
+  // cycle late. In the first reset cycle it shows the value loaded at the last edge before it.
+  request_held_into_reset :
+  assert property (@(posedge clk) rst_n ##1 !rst_n |-> cal_req == $past(cal_req_next));
+
   request_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !cal_req);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !cal_req);
 
   request_low_after_cal_reset :
   assert property (@(posedge clk) disable iff (!rst_n) $past(cal_reset) |-> !cal_req);
@@ -490,6 +496,7 @@ bind ost_seq ost_seq_checker #(
     .mode(cfg.mode),
     .ack_timeout(cfg.ack_timeout),
     .cal_req(cal_req),
+    .cal_req_next(cal_req_d),
     .cal_ack_sync(cal_ack_sync),
     .gate(hist_ctrl.gate),
     .eligible_word(hist_ctrl.eligible_word),
