@@ -1944,6 +1944,50 @@ module tb_ost_regs;
     penable = 1'b0;
   endtask
 
+  task automatic wait_request(input int unsigned limit = 4000);
+    int unsigned count = 0;
+    do begin
+      @(negedge clk);
+      count++;
+    end while (!cal_req && count <= limit);
+    if (!cal_req) begin
+      fail("cal_req never rises");
+    end
+  endtask
+
+  // rst_n meets a raised request, which still shows its register in the first reset cycle
+  task automatic test_reset_in_request();
+    absolute_setup(5000, 16'h0001);
+
+    // two reset cycles from the cycle after the rise
+    write_register(16'h008, 32'h11);
+    wait_request();
+    rst_n = 1'b0;
+    #1;
+    expect_equal("cal_req in the first reset cycle, right after its rise", cal_req, 1);
+    @(negedge clk);
+    expect_equal("cal_req in the second reset cycle", cal_req, 0);
+    @(negedge clk);
+    rst_n = 1'b1;
+    expect_equal("cal_req in init cycle 0", cal_req, 0);
+
+    // one reset cycle with the request held
+    absolute_setup(5000, 16'h0001);
+    write_register(16'h008, 32'h11);
+    wait_request();
+    repeat (3) begin
+      @(negedge clk);
+      expect_equal("cal_req held before the reset", cal_req, 1);
+    end
+    rst_n = 1'b0;
+    #1;
+    expect_equal("cal_req in a reset of one cycle", cal_req, 1);
+    @(negedge clk);
+    rst_n = 1'b1;
+    expect_equal("cal_req in init cycle 0 after a reset of one cycle", cal_req, 0);
+    absolute_done();
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -2030,6 +2074,7 @@ module tb_ost_regs;
     test_absolute_curve_reset();
     test_absolute_mode_sampled();
     test_setup_held_in_reset();
+    test_reset_in_request();
 
     if (errors == 0) begin
       $display("PASS tb_ost_regs");
