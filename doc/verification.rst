@@ -97,7 +97,11 @@ reset_phases           rst_n and the calibration reset, each alone, in CLEAR, AC
                        the spare's classification, the map, the tables and the histograms
 reset_first_access     rst_n of 1 to 4 cycles in mid-traffic, then each access kind with its access
                        phase in init cycle 0 and in init cycle 1
-reset_outputs          Outputs low and no APB transfer from the first cycle of rst_n
+reset_outputs          Outputs low and no APB transfer from the first cycle of rst_n, cal_req from
+                       the second
+reset_cal_req          rst_n from the cycle in which cal_req rises and while it is high: cal_req
+                       high in the first reset cycle and low from the second, then a calibration
+                       after the reset
 host_commit            Host load of the spare, immediate and boundary commits, revert, cancel
 identity_commits       Identity tables at the build's size, factory loads committed at every commit
                        mode, reverts to the previous generation and back, a new order. Runs on the
@@ -689,17 +693,18 @@ wait       A histogram window read is answered within 19 cycles of its first    
 sum        Outside a clear, the sum of all bins of each histogram, with the       hist
            write in flight applied, equals the accepted count. At 4-bit codes,
            because 6-bit codes were not decided within 400 s.
-handshake  ``cal_req`` is low in ``rst_n``, from the cycle after a calibration    seq
-           reset, outside absolute calibrations and outside CLEAR and
-           ACCUMULATE. It rises only in the cycle after step 1 saw ack low,
-           and always does, including in a calibration that starts in PREPARE
-           right after one that ended there. With T = ``ACK_TIMEOUT`` sampled
-           at the start s, the calibration ends with ACK_TIMEOUT exactly when
-           ack is still high in step 1 at s + T, or when ``cal_req`` is high
-           with the record not full T cycles after the later of its rise and
-           the last eligible word. ``cal_req`` is low in the next cycle. The
-           calibration start seen at the ports is the scheduler's own, and
-           the mode that gates the histograms is ``CTRL.MODE`` at that start.
+handshake  ``cal_req`` is low from the second cycle of ``rst_n`` (in the first it seq
+           shows the value its register took at the edge before it), from the
+           cycle after a calibration reset, outside absolute calibrations and
+           outside CLEAR and ACCUMULATE. It rises only in the cycle after step 1
+           saw ack low, and always does, including in a calibration that starts
+           in PREPARE right after one that ended there. With T = ``ACK_TIMEOUT``
+           sampled at the start s, the calibration ends with ACK_TIMEOUT exactly
+           when ack is still high in step 1 at s + T, or when ``cal_req`` is high
+           with the record not full T cycles after the later of its rise and the
+           last eligible word. ``cal_req`` is low in the next cycle. The
+           calibration start seen at the ports is the scheduler's own, and the
+           mode that gates the histograms is ``CTRL.MODE`` at that start.
 guard      A word reaches the histograms only 18 cycles after it was presented    seq, hist
            at the port, with no ``rst_n`` since, and only inside its record.
            While the calibration is absolute it does so only if ``cal_ack``
@@ -803,7 +808,8 @@ assumptions leave the interesting cases reachable: a marked word with a watched 
 commit, a write into the retired table as the fence ends, a bin filled to saturation and then
 refusing a word, a window read of a counted bin, selections by the timeout and by a remembered
 pulse, and each wait at its bound. For the scheduler they reach an ACK_TIMEOUT in step 1 and one
-after an eligible word, a rise of ``cal_req`` with T above 4, the fall of ``cal_req`` at a full
+after an eligible word, a rise of ``cal_req`` with T above 4, a rise of ``cal_req`` at the edge
+into ``rst_n``, the fall of ``cal_req`` at a full
 record, an absolute calibration that is armed after its curve pass and ends with CAL_DONE, a clear
 after a wait for a curve pass, and command results from the registers, from the scheduler with OK,
 with BUSY outside the init sweep and for CURVE_CLEAR. For the feed they reach an eligible word in

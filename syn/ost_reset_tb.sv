@@ -15,7 +15,7 @@ module ost_reset_tb;
 
   int errors;
 
-  // in reset every control output is low, and after it each one is known
+  // every control output low by the fourth reset cycle, and known after it
   task automatic check(input string phase, input int cycle);
     if ($isunknown(control) || (phase == "reset" && control != '0)) begin
       errors++;
