@@ -63,8 +63,10 @@ arithmetic in *Ostrich-CAL numerics* and the structure in *Ostrich-CAL architect
 
 ## Measured results
 
-This is release 1.0. Every feature of the requirements is in, every acceptance figure is measured,
-and no data corruption or hang is known. The limits that remain are under Known issues. Each figure
+Every feature of the requirements is in, every acceptance figure is measured, and no data corruption
+or hang is known. The layout of the current RTL misses hold at the BC corner by 11.0 ps on one path
+from an APB input to `pready`, so it does not pass `make pnr` and is not named a release. This and
+the other limits that remain are under Known issues. Each figure
 names the make target that measured it. The requirements' figures come first. Synthesis figures are for the ASAP7 slow corner (RVT SS libraries) at 575 MHz, by the
 estimate of layout that synthesis makes, with 50 ps of setup uncertainty held back for the layout.
 Layout figures are for the whole block after routing and extraction, at the WC (SS, 0.63 V, 100 C)
@@ -81,19 +83,19 @@ and BC (FF, 0.77 V, 25 C) corners, with the same 50 ps.
 | Refusals: locked tone, small amplitude, hard clipping, missing code, non-monotonic result, reset during a build, each leaving map and tables unchanged with its own code | Each refused with its own code and the map and every live table read back unchanged, in relative and absolute mode | `make test` (refusals, abs_refusals) |
 | Solve within 16,384 cycles a sub-ADC after accumulation | Relative: about 10,450 cycles with the host slot, at most 11,455 with random stalls. Absolute: 11,071 cycles to the arming, curve pass included, with histogram reads back to back | `make unit-solve`, `make test` (abs_budget) |
 | Host reads any table or histogram while samples stream, factory load, revert | Every window read against the model and within its bound, spare writes in all six states, reverts and back | `make test` (hist_reads, spare_access, identity_commits, host_commit) |
-| Each reset alone in mid-traffic, and an access in the first cycle after it | rst_n and the calibration reset in every calibration phase and around the selection cycle, each with five access kinds in the first cycle after | `make test` (reset_phases, reset_first_access) |
-| 575 MHz on ASAP7, layout with no negative slack | Setup +98.4 ps at WC and +313.2 ps at BC, hold +12.2 ps and +20.3 ps | `make layout` |
+| Each reset alone in mid-traffic, and an access in the first cycle after it | rst_n and the calibration reset in every calibration phase and around the selection cycle, each with five access kinds in the first cycle after; rst_n from the cycle in which cal_req rises, with cal_req high in the first reset cycle and low from the second | `make test` (reset_phases, reset_first_access, reset_cal_req) |
+| 575 MHz on ASAP7, layout with no negative slack | Setup +26.7 ps at WC and +240.1 ps at BC, hold +35.4 ps at WC and -11.0 ps at BC, a miss (Known issues) | `make layout` |
 | Invariants proven by SymbiYosys at 4 lanes and 5 tables | 21 tasks pass in 12 minutes on 3 cores of a shared machine (the scheduler's progress task alone 710 s): every proof unbounded, the covers reached within their stated depths, the guard window, the taps and the bound on a window read through back-to-back clears included | `make formal` |
 | 90% of lines and branches | 99.8% of lines (2,075 of 2,080), 99.4% of branches (634 of 638), every cover point hit, every run passing | `make coverage` |
 | 30 mutants | 29 killed, 1 proven equivalent | `make mutants` |
 
 | Further figure | Value | Target |
 |---|---|---|
-| Cells, of which registers | 70,067, of which 15,617 | `make synth` |
-| Area | 139,551 um2, with 36 `fakeram7_2048x39` and 32 `fakeregfile_128x64` | `make synth` |
-| Setup at 1,739 ps by the synthesis estimate | met with 3 ps to spare beyond the 50 ps uncertainty | `make synth` |
-| Cells after layout (fill and tap cells left out) | 87,083, area 142,461 um2, die 595.6 um square | `make layout` |
-| Router violations, routed nets | 0, and 92,778 of 92,778 signal nets routed | `make layout` |
+| Cells, of which registers | 70,059, of which 15,617 | `make synth` |
+| Area | 139,550 um2, with 36 `fakeram7_2048x39` and 32 `fakeregfile_128x64` | `make synth` |
+| Setup at 1,739 ps by the synthesis estimate | met with 17 ps to spare beyond the 50 ps uncertainty | `make synth` |
+| Cells after layout (fill and tap cells left out) | 96,991, area 143,247 um2, die 595.6 um square | `make layout` |
+| Router violations, routed nets | 0, and 102,677 of 102,677 signal nets routed | `make layout` |
 | Netlist against RTL | equivalent, synthesized and routed, every macro compared at its pins | `make equivalence` |
 | Top-level test on the synthesized netlist, from unknown register values | identity passes | `make gate-sim` |
 | Register bits unknown after four clocks of reset | 12,712 in 175 registers, datapath registers and the registers' access state (`u_regs.primed_q`, `kind_q`, `error_q`), which takes the APB inputs in the last reset cycle | `make reset-check` |
@@ -195,14 +197,14 @@ measured it.
 | The same on band-limited noise | Band-limited Gaussian noise from 0.02 to 0.4 fs at -12 dBFS rms, same plant, 963 updates, every output word equal to the model: worst spur -76.4, -76.2, -73.8 and -68.3 dBc at the four sines | `make skew-acceptance SKEW_INPUT=noise` |
 | The same, shortened in `make test` | Multitone, 2^21 words of 2^12-word blocks: -75.3, -79.6, -76.9 and -70.4 dBc. Noise, 2^24 words of 2^16-word blocks (noise carries a fixed amount of information a word, so its run cannot be shortened as far): -68.2, -67.8, -69.0 and -65.4 dBc | `make test` (convergence, convergence.noise) |
 | Margin over 100 random plants at 2^26 words on the model, worst and median of the largest spur | Multitone: worst -67.7 dBc, median -74.9 dBc. Noise: worst -63.1 dBc, median -69.1 dBc. Correction off: worst -40.6 dBc, median -45.7 dBc. On each input all 96,300 blocks were used and no parameter was clamped | `make skew-margin`, `make skew-margin SKEW_INPUT=noise` |
-| Holds leave the live set unchanged bit for bit with their own code | DISCARDED for a block cut by a gap, rst_n, a restart and a commit, and for a held block whose result cycle meets a host COMMIT or REVERT; CLIPPING for an overdriven sine in the INL engine's format and for a constant input on each rail; LOW_ACTIVITY for a small amplitude and DC; LOCKED for tones at fs/16, fs/8 and fs/2 alone and under the signal, and for the exact pair 0.1 + 0.4 fs at four phase sums | `make test` (hold_discarded, hold_commit_meet, hold_clipping, hold_low_activity, hold_locked, hold_locked_pair) |
+| Holds leave the live set unchanged bit for bit with their own code | DISCARDED for a block cut by a gap, rst_n, a restart and a commit, and for a held block whose result cycle meets a host COMMIT or REVERT; CLIPPING for an overdriven sine in the INL engine's format and for a constant input on each rail; LOW_ACTIVITY for a small amplitude and DC; LOCKED for tones at fs/16, fs/8 and fs/2 alone and under the signal, and for the exact pair 0.1 + 0.4 fs at four phase sums; NARROWBAND with a ramped live delay set unchanged for single tones at 0.43 and 0.451 fs, whose lag-1 mean lies below -7/8 | `make test` (hold_discarded, hold_commit_meet, hold_clipping, hold_low_activity, hold_locked, hold_locked_pair, hold_high_band) |
 | NARROWBAND after convergence, delay still accurate, spurs still at or below -60 dBc | A 0.05 fs sine and two equal tones near 0.1 and 0.4 fs: every block NARROWBAND, gain and bandwidth unchanged, largest delay drift 6 LSB (0.0025 ps), worst spur afterwards -68.9 dBc | `make test` (hold_narrowband) |
 | Review cases | Bandwidth mismatch alone (S1), with the bandwidth on the acquisition gain: worst spur -79.1 dBc from -42.2 dBc off, alternating bandwidth pattern 3,953 LSB for 3,932; clamps at each limit (S6); the others as above and in *Design review* | `make test` (bandwidth_mismatch, clamp_limits) |
 | Numerics study: convergence for every slot pattern, convergence or a hold on the other inputs, no input worse than with correction off or at a clamp, fewer than 1 block in 100 held as LOCKED on unlocked broadband input | 78 of 78 cases pass, band-limited noise from 0.02 to 0.4, 0.02 to 0.2, 0.2 to 0.45 and 0.05 to 0.45 fs and under a tone 20 dB above it included, each from the identity and after convergence, with no block held as LOCKED (three cases lost to a full disk were rerun on their own) | `make skew-study` |
 | A whole block of the longest length, at full scale, read back equal to the model | One 2^24-word block, every lag-0 sum past 2^44, every statistic, the result and the three sets read back bit for bit equal to the model, in 108 s | `make skew-longest` |
 | The INL engine feeding the skew calibrator, every word equal to the two models chained, `tuser` passed through | 52,348 words equal, two INL commits and five skew commits | `make test` (skew-test-chain) |
-| 575 MHz at the ASAP7 slow corner | 250,177 cells, 50,588 of them registers, area 37,774 um2; met with 18 ps to spare beyond the 50 ps uncertainty by the estimate of layout that synthesis makes (Known issues) | `make synth-skew` |
-| Layout with every net routed, no router violation, no negative slack at WC and BC | Laid out whole at full size: 308,576 of 308,576 signal nets routed, 0 router violations, setup +91.1 ps at WC and +426.5 ps at BC, hold +43.9 ps and +19.4 ps, 271,860 cells, 39,683 um2, die 291.7 um square | `make pnr-skew` |
+| 575 MHz at the ASAP7 slow corner | 250,530 cells, 50,588 of them registers, area 37,754 um2; met with 15 ps to spare beyond the 50 ps uncertainty by the estimate of layout that synthesis makes (Known issues) | `make synth-skew` |
+| Layout with every net routed, no router violation, no negative slack at WC and BC | Laid out whole at full size: 308,208 of 308,208 signal nets routed, 0 router violations, setup +68.5 ps at WC and +397.0 ps at BC, hold +43.8 ps and +17.8 ps, 271,314 cells, 39,583 um2, die 291.7 um square | `make pnr-skew` |
 | Netlists equal to the RTL, a top-level test on the netlist, control outputs known after reset | Synthesized and routed netlists proven equivalent (with the reference's unknown values free, Known issues); identity passes on the synthesized netlist from unknown register values; control outputs low in the fourth reset cycle and known for 16 idle cycles after it | `make pnr-skew` |
 | Line and branch coverage of at least 90%, the test plan's cover points | 99.1% of lines (1,685 of 1,700), 98.6% of branches (290 of 294), 22 of 22 cover points, 14 exclusions with reasons | `make coverage` (coverage-skew) |
 | Formal proofs at a small size | 13 SymbiYosys tasks at 4 slots and 5 taps, all unbounded: one set a word with the marker at the switch, a selected commit completes once, the boundary timeout and fence, no used block or update overlapping a commit, the update at its fixed latency, block word counts, operand ranges, each accumulator exact and without overflow at 2^24 words, one APB wait state | `make formal` (formal-skew) |
@@ -219,10 +221,10 @@ the INL engine's, `rst_n` included, and there are no timing exceptions.
 |---|---|
 | The bandwidth converges slowly | The bandwidth of each slot pattern now moves at `MU_BW` / 256 times abs(F)^2 / (abs(F)^2 + lambda^2) a block, a time constant of about 220 blocks for the strongest pattern of broadband input and over 2,000 for the weakest, because on noise-like input nothing faster is supported by the statistics. On the multitone this costs some 3 to 8 dB against the earlier law (worst of 100 plants -67.7 dBc), and after 2^23 words a bandwidth pattern of the study had reached only -59.4 dBc. `STATUS.CONVERGED` reports the gain and the delay only. |
 | Spurs on noise are closer to the limit | After 2^26 words on band-limited noise the worst of 100 plants is -63.1 dBc, 3.1 dB inside the limit, and the bandwidth residual stays near 1.2% rms, because a block of noise tells little about the weakly observed patterns. |
-| Synthesis margin below 30 ps | The synthesis estimate moves between 18 and 40 ps on the same filter paths from build to build, as synthesis trades spare time for area. Splitting the deepest D-filter add over another level was tried and left the block at 7 ps, and more stages in the update engine did not move its figure, so both were dropped. The layout meets with +91.1 ps at WC. |
+| Synthesis margin below 30 ps | The synthesis estimate moves between 15 and 40 ps on the same filter paths from build to build, as synthesis trades spare time for area. Splitting the deepest D-filter add over another level was tried and left the block at 7 ps, and more stages in the update engine did not move its figure, so both were dropped. The layout meets with +68.5 ps at WC. |
 | The equivalence check lets an unknown reference value take any value | The statistics' operand pick and one read of the update engine's arrays can index past an array's end in the RTL, where the reference holds x. The proof is therefore blind where the RTL holds x, and those indices should be bounded in the RTL. |
 | Weak second-order locked content biases the estimate | Two unlocked tones whose sum or difference is a multiple of fs/16 look like a fixed mismatch. Strong ones are held as LOCKED by the residual test; a second tone 20 dB down passes and biases the result (*Ostrich-CAL skew calibrator interface reference*, Limits of blind estimation). |
-| The figures were taken on nearly but not exactly the same tree | The acceptance, margin and study ran before a held block's result cycle meeting a host command was made to record DISCARDED, a change that no run without host commands sees; the layout, coverage and `make test` ran after it. |
+| The figures were taken on nearly but not exactly the same tree | The acceptance, margin and study ran before a held block's result cycle meeting a host command was made to record DISCARDED, a change that no run without host commands sees. The acceptance also ran before the RTL held the delay on a lag-1 mean below -7/8. The model held it throughout and the RTL matched the model word for word, so that hold did not act in those runs. The layout, coverage and `make test` ran after both changes. |
 
 ## Building and testing
 
@@ -299,4 +301,5 @@ Tool versions, and which tool runs each step, are given in `tools/README.rst`.
 | A front end that breaks the 16-cycle cal_ack rule is not detected | abs_latency shows that 24 cycles of undelayed latency let 8 user words into each window and move the table by up to 2.1 LSB, and the calibration is still accepted. |
 | The design review's offset case is checked on the RTL only on average | abs_review_offset runs it on the RTL at 2^20 words. Sub-ADCs 0 and 1 agree within 0.042 LSB at equal inputs, and the relative round moves sub-ADC 0 by -0.026 LSB on average, but single entries differ by up to 1.6 LSB, because the reference histograms of both records sample a random sub-ADC each word. The 0.25 LSB limit on every entry is checked on exact histograms in the model (abs_curve). |
 | Formal proofs leave parts out | The solver and build, solver reads of the histograms, slot order and overrange handling on the output path, and production sizes are not in the proofs. The guard window, the taps and the reference LFSR are proven with the slot order at reset, and the bound on a histogram window read that meets a clear at 4-bit codes only. The histogram sum is proven directly at 4-bit codes and through the per-bin count at 6-bit codes. *Ostrich-CAL verification*, section *Formal*, lists what each proof covers. |
+| The layout misses hold at BC by 11.0 ps | The path runs from `penable` through the register block to `pready`, port to port. The port delays sit on a virtual clock that follows the latency of the clock tree, which spans 168 to 528 ps at BC because the tree spends skew on internal paths, so a path from an input port to an output port must take at least 186 ps at BC, with little more allowed by setup at WC. The hold repair leaves the path short. A second layout with a 40 ps hold margin left -17.6 ps. Bounding the skew of the tree, or driving `pready` from registers alone, would remove the miss. Setup at both corners, routing, equivalence and the netlist runs pass (`make pnr`). |
 | The continuous-integration run does not fit two cores | It takes about 240 CPU minutes with both blocks, most of it in the INL engine's coverage runs, whose testbench spends most of each cycle on nonblocking assignments in an APB task that Verilator inlines several thousand times. On eight cores it is expected to take about an hour; on two it would exceed the two-hour limit. |
