@@ -206,7 +206,7 @@ measured it.
 | 575 MHz at the ASAP7 slow corner | 250,530 cells, 50,588 of them registers, area 37,754 um2; met with 15 ps to spare beyond the 50 ps uncertainty by the estimate of layout that synthesis makes (Known issues) | `make synth-skew` |
 | Layout with every net routed, no router violation, no negative slack at WC and BC | Laid out whole at full size: 308,208 of 308,208 signal nets routed, 0 router violations, setup +68.5 ps at WC and +397.0 ps at BC, hold +43.8 ps and +17.8 ps, 271,314 cells, 39,583 um2, die 291.7 um square | `make pnr-skew` |
 | Netlists equal to the RTL, a top-level test on the netlist, control outputs known after reset | Synthesized and routed netlists proven equivalent (with the reference's unknown values free, Known issues); identity passes on the synthesized netlist from unknown register values; control outputs low in the fourth reset cycle and known for 16 idle cycles after it | `make pnr-skew` |
-| Line and branch coverage of at least 90%, the test plan's cover points | 99.1% of lines (1,685 of 1,700), 98.6% of branches (290 of 294), 22 of 22 cover points, 14 exclusions with reasons | `make coverage` (coverage-skew) |
+| Line and branch coverage of at least 90%, the test plan's cover points | 99.1% of lines (1,689 of 1,704), 98.6% of branches (290 of 294), 22 of 22 cover points, 14 exclusions with reasons | `make coverage` (coverage-skew) |
 | Formal proofs at a small size | 13 SymbiYosys tasks at 4 slots and 5 taps, all unbounded: one set a word with the marker at the switch, a selected commit completes once, the boundary timeout and fence, no used block or update overlapping a commit, the update at its fixed latency, block word counts, operand ranges, each accumulator exact and without overflow at 2^24 words, one APB wait state | `make formal` (formal-skew) |
 | 30 mutants drawn across the units | 29 killed, 1 waived (row 19, whose quotient the residual test keeps from every output) | `make mutants` |
 
@@ -251,10 +251,10 @@ of wall clock and 20 of CPU time at four jobs, and its proofs about 2 minutes.
 | `make mutants` | 3.5 min | 12 min |
 | `make coverage` of the INL engine (54 runs, spurs the longest at 22 min) | 48 min | 139 min |
 
-The whole run with both blocks, on a fresh clone with an empty HOME and eight cores shared with a
-layout equivalence check, passed in 40 minutes of wall clock: test 6 minutes (158 passed), formal 6,
-mutants 3, and coverage 24 minutes of runs after a 16-minute build that ran beside the other steps.
-It takes about 240 CPU minutes, so on two cores it would not fit in two hours (Known issues).
+The whole run with both blocks, on a fresh clone with an empty HOME and eight otherwise idle cores,
+passed in 29 minutes of wall clock: test 4 minutes (161 passed), formal 5, mutants 2, and coverage
+18 minutes of runs after an 11-minute build that ran beside the other steps. It takes about 207 CPU
+minutes, so on two cores it needs at least 104 minutes of wall clock (Known issues).
 
 | Target | What it does |
 |---|---|
@@ -302,4 +302,4 @@ Tool versions, and which tool runs each step, are given in `tools/README.rst`.
 | The design review's offset case is checked on the RTL only on average | abs_review_offset runs it on the RTL at 2^20 words. Sub-ADCs 0 and 1 agree within 0.042 LSB at equal inputs, and the relative round moves sub-ADC 0 by -0.026 LSB on average, but single entries differ by up to 1.6 LSB, because the reference histograms of both records sample a random sub-ADC each word. The 0.25 LSB limit on every entry is checked on exact histograms in the model (abs_curve). |
 | Formal proofs leave parts out | The solver and build, solver reads of the histograms, slot order and overrange handling on the output path, and production sizes are not in the proofs. The guard window, the taps and the reference LFSR are proven with the slot order at reset, and the bound on a histogram window read that meets a clear at 4-bit codes only. The histogram sum is proven directly at 4-bit codes and through the per-bin count at 6-bit codes. *Ostrich-CAL verification*, section *Formal*, lists what each proof covers. |
 | The layout misses hold at BC by 11.0 ps | The path runs from `penable` through the register block to `pready`, port to port. The port delays sit on a virtual clock that follows the latency of the clock tree, which spans 168 to 528 ps at BC because the tree spends skew on internal paths, so a path from an input port to an output port must take at least 186 ps at BC, with little more allowed by setup at WC. The hold repair leaves the path short. A second layout with a 40 ps hold margin left -17.6 ps. Bounding the skew of the tree, or driving `pready` from registers alone, would remove the miss. Setup at both corners, routing, equivalence and the netlist runs pass (`make pnr`). |
-| The continuous-integration run does not fit two cores | It takes about 240 CPU minutes with both blocks, most of it in the INL engine's coverage runs, whose testbench spends most of each cycle on nonblocking assignments in an APB task that Verilator inlines several thousand times. On eight cores it is expected to take about an hour; on two it would exceed the two-hour limit. |
+| The continuous-integration run barely fits two cores | It takes about 207 CPU minutes with both blocks, most of it in the INL engine's coverage runs, whose testbench spends most of each cycle on nonblocking assignments in an APB task that Verilator inlines several thousand times. On eight cores it took 29 minutes; on two it needs at least 104 minutes, close to the two-hour limit. |
