@@ -66,6 +66,84 @@ void measure(ost_skew::Plant& plant, int block_log2) {
   bench.stats = accumulator.stats();
 }
 
+// A smooth block: powers near 4,000 a word, lag products in fixed ratios (2^-16) to the two slots'
+// own powers, slot sums near zero, and sensitivities in fixed proportion to the mean power.
+struct SmoothBlock {
+  std::vector<int64_t> power;
+  std::vector<int64_t> ratio1;
+  std::vector<int64_t> ratio2;
+  std::vector<int64_t> sum;
+  std::vector<int64_t> parity;
+};
+
+SmoothBlock draw_smooth_block(int block_log2, int64_t ratio1, int64_t spread1, int64_t ratio2,
+                              int64_t spread2) {
+  const int slots = bench.config.slots;
+  const int64_t words = int64_t{1} << block_log2;
+  SmoothBlock block;
+  for (auto* values : {&block.power, &block.ratio1, &block.ratio2, &block.sum, &block.parity}) {
+    values->resize(slots);
+  }
+  for (int s = 0; s < slots; ++s) {
+    block.power[s] = (4000 + draw(-8, 8)) * words;
+    block.ratio1[s] = ratio1 + draw(-spread1, spread1);
+    block.ratio2[s] = ratio2 + draw(-spread2, spread2);
+    block.sum[s] = draw(-8, 8) * (int64_t{1} << (block_log2 / 2));
+    block.parity[s] = draw(-8, 8) * (int64_t{1} << (block_log2 / 2));
+  }
+  return block;
+}
+
+// the block's statistics with lag 0 of each slot as given and lag1_offset added to its lag 1
+void set_smooth_stats(const SmoothBlock& block, const std::vector<int64_t>& lag0,
+                      const std::vector<int64_t>& lag1_offset, int block_log2) {
+  using ost_skew::kSensKinds;
+  // a, c1, c1', c2, c2', k1 and k2 in 2^-16, and the divisor of each sensitivity
+  const int64_t relative[kSensKinds] = {1300, 650, -650, 7900, 2000, 6550, 650, 0};
+  const int64_t scale[kSensKinds] = {8, 8, 8, 8, 8, 2, 2, 0};
+  const int slots = bench.config.slots;
+  BlockStats& s = bench.stats;
+  s = BlockStats{};
+  int64_t total = 0;
+  for (int slot = 0; slot < slots; ++slot) {
+    const int64_t own1 = (lag0[slot] + lag0[(slot + slots - 1) % slots]) / 2;
+    const int64_t own2 = (lag0[slot] + lag0[(slot + slots - 2) % slots]) / 2;
+    s.lag[0][slot] = lag0[slot];
+    s.lag[1][slot] = own1 / 65536 * block.ratio1[slot] + lag1_offset[slot];
+    s.lag[2][slot] = own2 / 65536 * block.ratio2[slot];
+    s.sum[slot] = block.sum[slot];
+    s.parity[slot] = block.parity[slot];
+    total += lag0[slot];
+  }
+  const int64_t mean = total / slots;
+  for (int k = 0; k < kSensKinds; ++k) s.sens[k] = mean / 65536 * relative[k] * scale[k];
+  s.clip = 0;
+  s.words = static_cast<uint32_t>(int64_t{1} << block_log2);
+}
+
+// The edge of holds along the offsets step, 2 step, 4 step and so on from 0, where holds is taken
+// to be true, then bisected: inside the last offset where it is true, outside the first where it
+// is false. False when every offset up to reach holds.
+template <typename Holds>
+bool find_edge(Holds holds, int64_t step, int64_t reach, int64_t& inside, int64_t& outside) {
+  inside = 0;
+  outside = step;
+  while (holds(outside)) {
+    inside = outside;
+    outside *= 2;
+    if (std::llabs(outside) > reach) return false;
+  }
+  while (std::llabs(outside - inside) > 1) {
+    const int64_t middle = inside + (outside - inside) / 2;
+    if (holds(middle)) {
+      inside = middle;
+    } else {
+      outside = middle;
+    }
+  }
+  return true;
+}
+
 }  // namespace
 
 extern "C" {
@@ -244,43 +322,17 @@ int model_limit_stats(int kind, int above, int block_log2) {
   const int64_t words = int64_t{1} << block_log2;
   const int target = static_cast<int>(draw(0, slots - 1));
   const int64_t sign = draw(0, 1) ? 1 : -1;
-  std::vector<int64_t> power(slots);
-  std::vector<int64_t> ratio1(slots);
-  std::vector<int64_t> ratio2(slots);
-  std::vector<int64_t> sum(slots);
-  std::vector<int64_t> parity(slots);
-  for (int s = 0; s < slots; ++s) {
-    power[s] = (4000 + draw(-8, 8)) * words;
-    ratio1[s] = 45000 + draw(-2, 2);
-    ratio2[s] = 20000 + draw(-2, 2);
-    sum[s] = draw(-8, 8) * (int64_t{1} << (block_log2 / 2));
-    parity[s] = draw(-8, 8) * (int64_t{1} << (block_log2 / 2));
-  }
-  // a, c1, c1', c2, c2', k1 and k2 in 2^-16, and the divisor of each sensitivity
-  const int64_t relative[kSensKinds] = {1300, 650, -650, 7900, 2000, 6550, 650, 0};
-  const int64_t scale[kSensKinds] = {8, 8, 8, 8, 8, 2, 2, 0};
+  const SmoothBlock block = draw_smooth_block(block_log2, 45000, 2, 20000, 2);
 
   auto build = [&](int64_t shift) {
-    BlockStats& s = bench.stats;
-    s = BlockStats{};
-    std::vector<int64_t> lag0 = power;
-    if (kind != 1) lag0[target] += shift;
-    int64_t total = 0;
-    for (int slot = 0; slot < slots; ++slot) {
-      const int64_t own1 = (lag0[slot] + lag0[(slot + slots - 1) % slots]) / 2;
-      const int64_t own2 = (lag0[slot] + lag0[(slot + slots - 2) % slots]) / 2;
-      s.lag[0][slot] = lag0[slot];
-      s.lag[1][slot] = own1 / 65536 * ratio1[slot];
-      s.lag[2][slot] = own2 / 65536 * ratio2[slot];
-      s.sum[slot] = sum[slot];
-      s.parity[slot] = parity[slot];
-      total += lag0[slot];
+    std::vector<int64_t> lag0 = block.power;
+    std::vector<int64_t> lag1_offset(slots, 0);
+    if (kind == 1) {
+      lag1_offset[target] = shift;
+    } else {
+      lag0[target] += shift;
     }
-    if (kind == 1) s.lag[1][target] += shift;
-    const int64_t mean = total / slots;
-    for (int k = 0; k < kSensKinds; ++k) s.sens[k] = mean / 65536 * relative[k] * scale[k];
-    s.clip = 0;
-    s.words = static_cast<uint32_t>(words);
+    set_smooth_stats(block, lag0, lag1_offset, block_log2);
   };
   auto used = [&](int64_t shift) {
     build(shift);
@@ -290,20 +342,8 @@ int model_limit_stats(int kind, int above, int block_log2) {
 
   // a shift far enough to lock, then the boundary between the two
   int64_t below = 0;
-  int64_t beyond = sign;
-  while (used(beyond)) {
-    below = beyond;
-    beyond *= 2;
-    if (std::llabs(beyond) > words * 4000) return -1;
-  }
-  while (std::llabs(beyond - below) > 1) {
-    const int64_t middle = below + (beyond - below) / 2;
-    if (used(middle)) {
-      below = middle;
-    } else {
-      beyond = middle;
-    }
-  }
+  int64_t beyond = 0;
+  if (!find_edge(used, sign, words * 4000, below, beyond)) return -1;
 
   // the bound nearest its limit on the side still used
   used(below);
@@ -387,68 +427,22 @@ int model_locked_tone_stats(int seed, int above, int block_log2) {
 // each lag-1 error's step per offset below one, so m_1 takes every value across the bound. Returns
 // 1 when the block reached is the one asked for.
 int model_high_band_stats(int above, int block_log2) {
-  using namespace ost_skew;
   const int slots = bench.config.slots;
   const int64_t words = int64_t{1} << block_log2;
   const int64_t bound = -(int64_t{7} << 21);
-  std::vector<int64_t> power(slots);
-  std::vector<int64_t> ratio1(slots);
-  std::vector<int64_t> ratio2(slots);
-  std::vector<int64_t> sum(slots);
-  std::vector<int64_t> parity(slots);
-  for (int s = 0; s < slots; ++s) {
-    power[s] = (4000 + draw(-8, 8)) * words;
-    ratio1[s] = -57300 + draw(-24, 24);
-    ratio2[s] = 41700 + draw(-2, 2);
-    sum[s] = draw(-8, 8) * (int64_t{1} << (block_log2 / 2));
-    parity[s] = draw(-8, 8) * (int64_t{1} << (block_log2 / 2));
-  }
-  // a, c1, c1', c2, c2', k1 and k2 in 2^-16, and the divisor of each sensitivity
-  const int64_t relative[kSensKinds] = {1300, 650, -650, 7900, 2000, 6550, 650, 0};
-  const int64_t scale[kSensKinds] = {8, 8, 8, 8, 8, 2, 2, 0};
+  const SmoothBlock block = draw_smooth_block(block_log2, -57300, 24, 41700, 2);
 
-  auto build = [&](int64_t offset) {
-    BlockStats& s = bench.stats;
-    s = BlockStats{};
-    int64_t total = 0;
-    for (int slot = 0; slot < slots; ++slot) {
-      const int64_t own1 = (power[slot] + power[(slot + slots - 1) % slots]) / 2;
-      const int64_t own2 = (power[slot] + power[(slot + slots - 2) % slots]) / 2;
-      s.lag[0][slot] = power[slot];
-      s.lag[1][slot] = own1 / 65536 * ratio1[slot] + offset;
-      s.lag[2][slot] = own2 / 65536 * ratio2[slot];
-      s.sum[slot] = sum[slot];
-      s.parity[slot] = parity[slot];
-      total += power[slot];
-    }
-    const int64_t mean = total / slots;
-    for (int k = 0; k < kSensKinds; ++k) s.sens[k] = mean / 65536 * relative[k] * scale[k];
-    s.clip = 0;
-    s.words = static_cast<uint32_t>(words);
-  };
   auto lag1_mean = [&](int64_t offset) {
-    build(offset);
+    set_smooth_stats(block, block.power, std::vector<int64_t>(slots, offset), block_log2);
     model_run(block_log2);
     return bench.result.trace.error_mean[1];
   };
+  auto at_or_above = [&](int64_t offset) { return lag1_mean(offset) >= bound; };
 
   // the last offset at or above the bound and the first below it
   int64_t at = 0;
-  int64_t below = -1;
-  if (lag1_mean(at) < bound) return 0;
-  while (lag1_mean(below) >= bound) {
-    at = below;
-    below *= 2;
-    if (below < -words * 4000) return 0;
-  }
-  while (at - below > 1) {
-    const int64_t middle = below + (at - below) / 2;
-    if (lag1_mean(middle) >= bound) {
-      at = middle;
-    } else {
-      below = middle;
-    }
-  }
+  int64_t below = 0;
+  if (!at_or_above(0) || !find_edge(at_or_above, -1, words * 4000, at, below)) return 0;
 
   const int64_t reached = lag1_mean(above ? below : at);
   return reached == (above ? bound - 1 : bound) ? 1 : 0;
