@@ -183,6 +183,8 @@ int64_t clamp32(int128 value) {
   return static_cast<int64_t>(value > limit ? limit : (value < -limit ? -limit : value));
 }
 
+}  // namespace
+
 // The pipelined divider: both operands shifted right until the divisor fits 32 bits, then
 // floor(a 2^24 / b), saturated below 2 when a is not below 2 b. 0 for a zero divisor.
 int64_t ratio(int64_t dividend, int64_t divisor) {
@@ -197,6 +199,8 @@ int64_t ratio(int64_t dividend, int64_t divisor) {
 int64_t signed_ratio(int64_t dividend, int64_t divisor) {
   return dividend < 0 ? -ratio(-dividend, divisor) : ratio(dividend, divisor);
 }
+
+namespace {
 
 // the parameter ranges, relative
 constexpr int64_t kResidualLimitGain = int64_t{1} << 19;

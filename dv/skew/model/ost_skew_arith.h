@@ -46,6 +46,10 @@ void correct_word(const Config& config, const uint16_t* prev, const uint16_t* cu
                   const ParamSet& params, bool bypass, uint16_t* out, int32_t* d_term,
                   int32_t* e_term);
 
+// the update law's divider and its signed form
+int64_t ratio(int64_t dividend, int64_t divisor);
+int64_t signed_ratio(int64_t dividend, int64_t divisor);
+
 // statistics operands
 int32_t operand_output(uint16_t y);
 int32_t operand_d(int32_t d);

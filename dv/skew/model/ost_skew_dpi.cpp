@@ -128,6 +128,10 @@ int skew_model_reg(int addr) { return int(model->reg(uint32_t(addr))); }
 
 int skew_model_result_code(int index) { return int(model->results()[index].code); }
 
+long long skew_law_signed_ratio(long long dividend, long long divisor) {
+  return ost_skew::signed_ratio(dividend, divisor);
+}
+
 // seeded random numbers for the testbench
 void skew_random_seed(int seed) { generator = ost_skew::Random(uint64_t(seed) * 0x9E3779B97F4A7C15ull + 1); }
 

@@ -331,35 +331,6 @@ localparam int HIGH_BAND_BLOCKS = 3;
 localparam int DELAY_RAMP_START = -50;
 localparam int DELAY_RAMP_STEP = 7;
 
-localparam int STATS_LAG1 = 'h080;
-localparam int STATS_DELAY_SENSITIVITY = 'h2A8;
-
-// div and sdiv of the update law
-function automatic longint law_ratio(input longint dividend, input longint divisor);
-  int shift;
-  longint a;
-  longint b;
-  if (divisor <= 0) return 0;
-  shift = $clog2(divisor + 1) - 32;
-  if (shift < 0) shift = 0;
-  a = dividend >>> shift;
-  b = divisor >>> shift;
-  if (a >= 2 * b) return (64'sd1 << 25) - 1;
-  return (a <<< 24) / b;
-endfunction
-
-function automatic longint law_signed_ratio(input longint dividend, input longint divisor);
-  return dividend < 0 ? -law_ratio(-dividend, divisor) : law_ratio(dividend, divisor);
-endfunction
-
-task automatic read_statistic(input int offset, output longint value);
-  logic [31:0] low;
-  logic [31:0] high;
-  reg_read(ADDR_STATS + APB_ADDR_W'(offset), low);
-  reg_read(ADDR_STATS + APB_ADDR_W'(offset + 4), high);
-  value = {high, low};
-endtask
-
 // m_1 and k_1 of the last whole block, from its statistics window
 task automatic delay_hold_terms(output longint lag1_mean, output longint sensitivity);
   longint power[SLOTS];
@@ -376,12 +347,12 @@ task automatic delay_hold_terms(output longint lag1_mean, output longint sensiti
   sum = 0;
   for (int slot = 0; slot < SLOTS; slot++) begin
     read_statistic(STATS_LAG1 + 8 * slot, lag1);
-    sum += law_signed_ratio(lag1, (power[slot] + power[(slot+SLOTS-1)%SLOTS]) >>> 1);
+    sum += skew_law_signed_ratio(lag1, (power[slot] + power[(slot+SLOTS-1)%SLOTS]) >>> 1);
   end
   lag1_mean = sum >>> $clog2(SLOTS);
 
-  read_statistic(STATS_DELAY_SENSITIVITY, products);
-  sensitivity = law_signed_ratio(products, 2 * (total >>> $clog2(SLOTS)));
+  read_statistic(STATS_K1, products);
+  sensitivity = skew_law_signed_ratio(products, 2 * (total >>> $clog2(SLOTS)));
 endtask
 
 // A single tone above 0.42 fs gives a lag-1 mean below -7/8, which holds the delay, so the block is

@@ -17,12 +17,6 @@ localparam int LONGEST_SUM_BIT = LONGEST_LOG2 + 9;
 localparam int LONGEST_SENS_BIT = LONGEST_LOG2 + 22;
 localparam longint LONGEST_CLIPS = 64'd1 << (LONGEST_LOG2 + 2);
 
-localparam int STATS_SUM = 'h180;
-localparam int STATS_PARITY = 'h200;
-localparam int STATS_SENS = 'h280;
-localparam int STATS_CLIP = 'h2C0;
-localparam int STATS_WORDS = 'h2C8;
-
 localparam logic [APB_ADDR_W-1:0] SET_WINDOWS[3] = '{ADDR_LIVE, ADDR_PENDING, ADDR_PREVIOUS};
 
 function automatic string statistic_name(input int offset);
@@ -47,8 +41,6 @@ task automatic test_longest_block();
   longint commits;
   int code;
   logic [31:0] status;
-  logic [31:0] low;
-  logic [31:0] high;
   logic [31:0] data;
   logic [63:0] value;
   logic [63:0] expected;
@@ -98,7 +90,7 @@ task automatic test_longest_block();
          code_name(code)
          ));
 
-  // statistics window, low word first
+  // statistics window
   lag_bit = 64;
   sum_bit = 64;
   parity_bit = -1;
@@ -107,9 +99,7 @@ task automatic test_longest_block();
   clips = 0;
   for (int offset = 0; offset <= STATS_WORDS; offset += 8) begin
     addr = ADDR_STATS + APB_ADDR_W'(offset);
-    reg_read(addr, low);
-    reg_read(addr + 4, high);
-    value = {high, low};
+    read_statistic(offset, value);
     expected = {32'(skew_model_reg(addr + 4)), 32'(skew_model_reg(addr))};
     if (value !== expected)
       fail($sformatf(

@@ -31,6 +31,10 @@ package ost_skew_tb_pkg;
   import "DPI-C" function longint skew_model_query(input int what);
   import "DPI-C" function int skew_model_reg(input int addr);
   import "DPI-C" function int skew_model_result_code(input int index);
+  import "DPI-C" function longint skew_law_signed_ratio(
+    input longint dividend,
+    input longint divisor
+  );
 
   // seeded generator
   import "DPI-C" function void skew_random_seed(input int seed);
@@ -93,6 +97,15 @@ package ost_skew_tb_pkg;
   localparam int QUERY_RESULTS = 6;
   localparam int QUERY_LAST_RESULT = 7;
   localparam int QUERY_TO_RESULT = 8;
+
+  // statistics window, byte offsets from ADDR_STATS
+  localparam int STATS_LAG1 = 'h080;
+  localparam int STATS_SUM = 'h180;
+  localparam int STATS_PARITY = 'h200;
+  localparam int STATS_SENS = 'h280;
+  localparam int STATS_K1 = STATS_SENS + 8 * 5;
+  localparam int STATS_CLIP = 'h2C0;
+  localparam int STATS_WORDS = 'h2C8;
 
 
   // word sources

@@ -27,6 +27,15 @@ task automatic read_set(input logic [APB_ADDR_W-1:0] base, output param_set_t se
     end
 endtask
 
+// one 64-bit statistic, low word first
+task automatic read_statistic(input int offset, output longint value);
+  logic [31:0] low;
+  logic [31:0] high;
+  reg_read(ADDR_STATS + APB_ADDR_W'(offset), low);
+  reg_read(ADDR_STATS + APB_ADDR_W'(offset + 4), high);
+  value = {high, low};
+endtask
+
 task automatic expect_set(input logic [APB_ADDR_W-1:0] base, input param_set_t expected,
                           input string what);
   param_set_t got;
