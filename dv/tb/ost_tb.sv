@@ -452,6 +452,11 @@ module ost_tb #(
     if (checking) note($sformatf("rst_n low for %0d cycles from cycle %0d", cycles, cycle + 1));
     rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
+    release_block_reset();
+  endtask
+
+  // rst_n high from the next edge, and the host's settings as a block reset leaves them
+  task automatic release_block_reset();
     rst_n <= 1'b1;
     init_zero = cycle + 1;
     commit_policy = 0;

@@ -876,10 +876,7 @@ task automatic test_reset_cal_req();
     @(posedge clk);
     if (cal_req !== 1'b0) fail($sformatf("cal_req high in cycle %0d of rst_n", i + 1));
   end
-  rst_n <= 1'b1;
-  init_zero = cycle + 1;
-  commit_policy = 0;
-  boundary_timeout = 0;
+  release_block_reset();
   if (u_responder.requests != requests + 1)
     fail($sformatf(
          "%0d rises of cal_req seen, expected one in cycle %0d",

@@ -397,10 +397,7 @@ task automatic block_reset_access(input int cycles, input int kind, input bit ea
     pstrb <= 4'hF;
   end
   @(posedge clk);
-  rst_n <= 1'b1;
-  init_zero = cycle + 1;
-  commit_policy = 0;
-  boundary_timeout = 0;
+  release_block_reset();
   valid_percent = 100;
   first_access_after_block_reset(kind, early, word, bin);
   first_kind_counts[kind]++;
@@ -692,10 +689,7 @@ task automatic abandoned_read(input logic [15:0] address, input int wait_before,
   transfers_ended <= transfers_started;
   penable <= 1'b0;
   repeat (cycles - 1) @(posedge clk);
-  rst_n <= 1'b1;
-  init_zero = cycle + 1;
-  commit_policy = 0;
-  boundary_timeout = 0;
+  release_block_reset();
   apb_transfer(1'b0, address, '0, 4'h0, 1'b1, data, error);
   done = last_access_cycle - init_zero;
   if (error || data !== expected)

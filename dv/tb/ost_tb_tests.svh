@@ -1526,10 +1526,7 @@ task automatic test_reset_outputs();
     transfers_ended <= transfers_started;
     penable <= 1'b0;
     repeat (cycles - 1) @(posedge clk);
-    rst_n <= 1'b1;
-    init_zero = cycle + 1;
-    commit_policy = 0;
-    boundary_timeout = 0;
+    release_block_reset();
     wait_cycles(2);
     reg_check(REG_LIM_MIN_BIN, 1, '1, "LIM_MIN_BIN after rst_n");
   end
