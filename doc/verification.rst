@@ -1030,11 +1030,13 @@ Formal proofs
 The control of the skew calibrator is proven in SymbiYosys at the small size (4 slots, K = 2), and
 the statistics accumulators at their production widths. Each proof is an sby task in
 ``dv/skew/formal/``, run by the ``formal-skew`` target of ``dv/skew/formal/formal.mk``. The
-top-level Makefile does not include that fragment yet, so the target is run as
-``make -f Makefile -f dv/skew/formal/formal.mk formal-skew``. It fails unless every task reports
-PASS, so a failed, undecided or timed-out proof (900 s each) fails it, and a task listed in
+top-level Makefile does not include that fragment, so ``make formal`` runs the target after the INL
+engine's proofs through a second make (``make -f Makefile -f dv/skew/formal/formal.mk
+formal-skew``) and fails if either set fails; the continuous-integration run, which runs
+``make formal``, so runs these proofs too. The target fails unless every task reports PASS, so a
+failed, undecided or timed-out proof (900 s each) fails it, and a task listed in
 ``dv/skew/formal/known_failures.txt`` is still run and reported with its reason. That list is
-empty. The target is part of neither ``make formal`` nor the continuous-integration run.
+empty.
 
 The harnesses instantiate the units with their interfaces and cut what the properties do not need.
 The constant filters, the slot arithmetic and the update engine (the checks and the update law) are
