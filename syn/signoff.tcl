@@ -10,6 +10,22 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# input to output ports by corner
+set inputs [all_inputs -no_clocks]
+foreach corner $::env(CORNERS) {
+  foreach {kind delay} {setup max hold min} {
+    set paths [find_timing_paths -from $inputs -to [all_outputs] -path_delay $delay -corner $corner -sort_by_slack]
+    if {[llength $paths] == 0} {
+      puts $out "ports $corner $kind none"
+      continue
+    }
+    set path [lindex $paths 0]
+    set start [get_full_name [get_property $path startpoint]]
+    set end [get_full_name [get_property $path endpoint]]
+    puts $out [format "ports %s %s %.1f %s %s" $corner $kind [get_property $path slack] $start $end]
+  }
+}
+
 # routed nets
 set block [ord::get_db_block]
 set signal_nets 0
