@@ -53,12 +53,17 @@ PNR_RESULTS = $(PNR_WORK)/results/$(PLATFORM)/$(PNR_NICKNAME)/base
 PNR_REPORTS = $(PNR_WORK)/reports/$(PLATFORM)/$(PNR_NICKNAME)/base
 PNR_STAGE ?= finish
 
+# The clock tree's skew is bounded, because the virtual clock of the port delays spans the soonest
+# and latest register arrivals of both corners, and a path from an input port to an output port
+# must outlast that spread at BC. CTS_ARGS replaces the flow's own options, which come first here.
+PNR_CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 150
+
 pnr_run = rm -rf $(PNR_WORK) && mkdir -p $(PNR_RESULTS) && \
   cp -p $(1) $(PNR_RESULTS)/1_2_yosys.v && cp -p $(PNR_SDC) $(PNR_RESULTS)/1_2_yosys.sdc && \
   $(if $(PNR_CLEAR),env $(addprefix -u ,$(PNR_CLEAR))) \
   $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
     FLOW_HOME=$(FLOW_HOME) WORK_HOME=$(PNR_WORK) OPENROAD_EXE=$$(command -v $(PNR)) \
-    NUM_CORES=$(PNR_CORES) POST_FLOORPLAN_TCL=$(abspath tools/hooks/floorplan.tcl) \
+    NUM_CORES=$(PNR_CORES) POST_FLOORPLAN_TCL=$(abspath tools/hooks/floorplan.tcl) CTS_ARGS="$(PNR_CTS_ARGS)" \
     -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc $(PNR_STAGE) > $(PNR_WORK)/flow.log 2>&1 || { tail -n 30 $(PNR_WORK)/flow.log; false; }
 
 # equivalence_run: netlist, work dir, and for another block its top, file list and synthesis
