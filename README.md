@@ -63,10 +63,8 @@ arithmetic in *Ostrich-CAL numerics* and the structure in *Ostrich-CAL architect
 
 ## Measured results
 
-Every feature of the requirements is in, every acceptance figure is measured, and no data corruption
-or hang is known. The layout of the current RTL misses hold at the BC corner by 11.0 ps on one path
-from an APB input to `pready`, so it does not pass `make pnr` and is not named a release. This and
-the other limits that remain are under Known issues. Each figure
+This is release 1.1. Every feature of the requirements is in, every acceptance figure is measured,
+and no data corruption or hang is known. The limits that remain are under Known issues. Each figure
 names the make target that measured it. The requirements' figures come first. Synthesis figures are for the ASAP7 slow corner (RVT SS libraries) at 575 MHz, by the
 estimate of layout that synthesis makes, with 50 ps of setup uncertainty held back for the layout.
 Layout figures are for the whole block after routing and extraction, at the WC (SS, 0.63 V, 100 C)
@@ -84,7 +82,7 @@ and BC (FF, 0.77 V, 25 C) corners, with the same 50 ps.
 | Solve within 16,384 cycles a sub-ADC after accumulation | Relative: about 10,450 cycles with the host slot, at most 11,455 with random stalls. Absolute: 11,071 cycles to the arming, curve pass included, with histogram reads back to back | `make unit-solve`, `make test` (abs_budget) |
 | Host reads any table or histogram while samples stream, factory load, revert | Every window read against the model and within its bound, spare writes in all six states, reverts and back | `make test` (hist_reads, spare_access, identity_commits, host_commit) |
 | Each reset alone in mid-traffic, and an access in the first cycle after it | rst_n and the calibration reset in every calibration phase and around the selection cycle, each with five access kinds in the first cycle after; rst_n from the cycle in which cal_req rises, with cal_req high in the first reset cycle and low from the second | `make test` (reset_phases, reset_first_access, reset_cal_req) |
-| 575 MHz on ASAP7, layout with no negative slack | Setup +26.7 ps at WC and +240.1 ps at BC, hold +35.4 ps at WC and -11.0 ps at BC, a miss (Known issues) | `make layout` |
+| 575 MHz on ASAP7, layout with no negative slack | Setup +110.1 ps at WC and +367.5 ps at BC, hold +8.6 ps at WC and +15.2 ps at BC. Paths from input to output ports: setup +194.2 ps at WC (`rst_n` to `m_axis_tvalid`), hold +95.5 ps at BC (`psel` to `pready`) | `make pnr` |
 | Invariants proven by SymbiYosys at 4 lanes and 5 tables | 21 tasks pass in 12 minutes on 3 cores of a shared machine (the scheduler's progress task alone 710 s): every proof unbounded, the covers reached within their stated depths, the guard window, the taps and the bound on a window read through back-to-back clears included | `make formal` |
 | 90% of lines and branches | 99.8% of lines (2,075 of 2,080), 99.4% of branches (634 of 638), every cover point hit, every run passing | `make coverage` |
 | 30 mutants | 29 killed, 1 proven equivalent | `make mutants` |
@@ -94,8 +92,8 @@ and BC (FF, 0.77 V, 25 C) corners, with the same 50 ps.
 | Cells, of which registers | 70,059, of which 15,617 | `make synth` |
 | Area | 139,550 um2, with 36 `fakeram7_2048x39` and 32 `fakeregfile_128x64` | `make synth` |
 | Setup at 1,739 ps by the synthesis estimate | met with 17 ps to spare beyond the 50 ps uncertainty | `make synth` |
-| Cells after layout (fill and tap cells left out) | 96,991, area 143,247 um2, die 595.6 um square | `make layout` |
-| Router violations, routed nets | 0, and 102,677 of 102,677 signal nets routed | `make layout` |
+| Cells after layout (fill and tap cells left out) | 86,239, area 142,383 um2, die 595.6 um square | `make pnr` |
+| Router violations, routed nets | 0, and 91,927 of 91,927 signal nets routed | `make pnr` |
 | Netlist against RTL | equivalent, synthesized and routed, every macro compared at its pins | `make equivalence` |
 | Top-level test on the synthesized netlist, from unknown register values | identity passes | `make gate-sim` |
 | Register bits unknown after four clocks of reset | 12,712 in 175 registers, datapath registers and the registers' access state (`u_regs.primed_q`, `kind_q`, `error_q`), which takes the APB inputs in the last reset cycle | `make reset-check` |
@@ -123,6 +121,12 @@ Every port has a minimum and a maximum delay (5% and 25% of the period), `rst_n`
 layout buffers the fan-out of `rst_n`. The port delays are set on a virtual clock of the same period,
 which the layout gives the latency of its own clock tree, as if the registers beyond the ports sat
 on a tree like this one. There are no timing exceptions.
+
+The clock tree's skew is bounded at 150 ps (105 ps at WC after the tree is built). The virtual
+clock takes the soonest and the latest register arrival over both corners as its latency (298 and
+581 ps after global routing), so a path from an input port to an output port, such as `psel` to
+`pready` or `rst_n` to `m_axis_tvalid`, must take longer than that spread less both minimum port
+delays to meet hold at BC. The sign-off reports the worst of these paths apart from the rest.
 
 ## Skew calibrator
 
@@ -301,5 +305,4 @@ Tool versions, and which tool runs each step, are given in `tools/README.rst`.
 | A front end that breaks the 16-cycle cal_ack rule is not detected | abs_latency shows that 24 cycles of undelayed latency let 8 user words into each window and move the table by up to 2.1 LSB, and the calibration is still accepted. |
 | The design review's offset case is checked on the RTL only on average | abs_review_offset runs it on the RTL at 2^20 words. Sub-ADCs 0 and 1 agree within 0.042 LSB at equal inputs, and the relative round moves sub-ADC 0 by -0.026 LSB on average, but single entries differ by up to 1.6 LSB, because the reference histograms of both records sample a random sub-ADC each word. The 0.25 LSB limit on every entry is checked on exact histograms in the model (abs_curve). |
 | Formal proofs leave parts out | The solver and build, solver reads of the histograms, slot order and overrange handling on the output path, and production sizes are not in the proofs. The guard window, the taps and the reference LFSR are proven with the slot order at reset, and the bound on a histogram window read that meets a clear at 4-bit codes only. The histogram sum is proven directly at 4-bit codes and through the per-bin count at 6-bit codes. *Ostrich-CAL verification*, section *Formal*, lists what each proof covers. |
-| The layout misses hold at BC by 11.0 ps | The path runs from `penable` through the register block to `pready`, port to port. The port delays sit on a virtual clock that follows the latency of the clock tree, which spans 168 to 528 ps at BC because the tree spends skew on internal paths, so a path from an input port to an output port must take at least 186 ps at BC, with little more allowed by setup at WC. The hold repair leaves the path short. A second layout with a 40 ps hold margin left -17.6 ps. Bounding the skew of the tree, or driving `pready` from registers alone, would remove the miss. Setup at both corners, routing, equivalence and the netlist runs pass (`make pnr`). |
 | The continuous-integration run barely fits two cores | It takes about 207 CPU minutes with both blocks, most of it in the INL engine's coverage runs, whose testbench spends most of each cycle on nonblocking assignments in an APB task that Verilator inlines several thousand times. On eight cores it took 29 minutes; on two it needs at least 104 minutes, close to the two-hour limit. |
