@@ -208,7 +208,7 @@ measured it.
 | A whole block of the longest length, at full scale, read back equal to the model | One 2^24-word block, every lag-0 sum past 2^44, every statistic, the result and the three sets read back bit for bit equal to the model, in 108 s | `make skew-longest` |
 | The INL engine feeding the skew calibrator, every word equal to the two models chained, `tuser` passed through | 52,348 words equal, two INL commits and five skew commits | `make test` (skew-test-chain) |
 | 575 MHz at the ASAP7 slow corner | 250,530 cells, 50,588 of them registers, area 37,754 um2; met with 15 ps to spare beyond the 50 ps uncertainty by the estimate of layout that synthesis makes (Known issues) | `make synth-skew` |
-| Layout with every net routed, no router violation, no negative slack at WC and BC | Laid out whole at full size: 308,208 of 308,208 signal nets routed, 0 router violations, setup +68.5 ps at WC and +397.0 ps at BC, hold +43.8 ps and +17.8 ps, 271,314 cells, 39,583 um2, die 291.7 um square | `make pnr-skew` |
+| Layout with every net routed, no router violation, no negative slack at WC and BC | Laid out whole at full size: 310,083 of 310,083 signal nets routed, 0 router violations, setup +87.3 ps at WC and +392.9 ps at BC, hold +36.1 ps and +18.1 ps, 273,189 cells, 39,769 um2, die 291.7 um square. Paths from input to output ports: setup +170.2 ps at WC (`rst_n` to `pslverr`), hold +105.8 ps at BC (`rst_n` to `irq`) | `make pnr-skew` |
 | Netlists equal to the RTL, a top-level test on the netlist, control outputs known after reset | Synthesized and routed netlists proven equivalent (with the reference's unknown values free, Known issues); identity passes on the synthesized netlist from unknown register values; control outputs low in the fourth reset cycle and known for 16 idle cycles after it | `make pnr-skew` |
 | Line and branch coverage of at least 90%, the test plan's cover points | 99.1% of lines (1,689 of 1,704), 98.6% of branches (290 of 294), 22 of 22 cover points, 14 exclusions with reasons | `make coverage` (coverage-skew) |
 | Formal proofs at a small size | 13 SymbiYosys tasks at 4 slots and 5 taps, all unbounded: one set a word with the marker at the switch, a selected commit completes once, the boundary timeout and fence, no used block or update overlapping a commit, the update at its fixed latency, block word counts, operand ranges, each accumulator exact and without overflow at 2^24 words, one APB wait state | `make formal` (formal-skew) |
@@ -217,7 +217,8 @@ measured it.
 The skew calibrator is laid out whole, at full size, from `syn/skew/config.mk` and
 `syn/ost_skew_top.sdc`, although it exceeds 40,000 cells. It has no macros, and the die is square and
 sized for 45% utilization. Its ports have the same minimum and maximum delays on a virtual clock as
-the INL engine's, `rst_n` included, and there are no timing exceptions.
+the INL engine's, `rst_n` included, and there are no timing exceptions. Its clock tree's skew has the
+same 150 ps bound (48 ps at WC after routing).
 
 ### Known issues of the skew calibrator
 
