@@ -58,12 +58,17 @@ PNR_STAGE ?= finish
 # must outlast that spread at BC. CTS_ARGS replaces the flow's own options, which come first here.
 PNR_CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 150
 
+# another placement draw, for a check that a result holds apart from one placement; the router's
+# own draw is 1
+PNR_SEED ?=
+
 pnr_run = rm -rf $(PNR_WORK) && mkdir -p $(PNR_RESULTS) && \
   cp -p $(1) $(PNR_RESULTS)/1_2_yosys.v && cp -p $(PNR_SDC) $(PNR_RESULTS)/1_2_yosys.sdc && \
   $(if $(PNR_CLEAR),env $(addprefix -u ,$(PNR_CLEAR))) \
   $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
     FLOW_HOME=$(FLOW_HOME) WORK_HOME=$(PNR_WORK) OPENROAD_EXE=$$(command -v $(PNR)) \
     NUM_CORES=$(PNR_CORES) POST_FLOORPLAN_TCL=$(abspath tools/hooks/floorplan.tcl) CTS_ARGS="$(PNR_CTS_ARGS)" \
+    $(if $(PNR_SEED),GLOBAL_PLACEMENT_ARGS="-random_seed $(PNR_SEED)") \
     -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc $(PNR_STAGE) > $(PNR_WORK)/flow.log 2>&1 || { tail -n 30 $(PNR_WORK)/flow.log; false; }
 
 # equivalence_run: netlist, work dir, and for another block its top, file list and synthesis
