@@ -126,7 +126,10 @@ The clock tree's skew is bounded at 150 ps (105 ps at WC after the tree is built
 clock takes the soonest and the latest register arrival over both corners as its latency (298 and
 581 ps after global routing), so a path from an input port to an output port, such as `psel` to
 `pready` or `rst_n` to `m_axis_tvalid`, must take longer than that spread less both minimum port
-delays to meet hold at BC. The sign-off reports the worst of these paths apart from the rest.
+delays to meet hold at BC. The sign-off reports the worst of these paths apart from the rest. The
+spread and so this margin move with the placement: over placement draws 1, 2 and 3 the spread was
+238, 237 and 275 ps at sign-off, the worst hold slack on these paths at BC +95.5, +105.5 and
++46.5 ps, and every draw passed sign-off (`make layout PNR_SEED=N`, then `make signoff`).
 
 ## Skew calibrator
 
