@@ -1014,9 +1014,10 @@ ends in ``return`` (a reduced case shows the same). This also leaves the opcode 
 package uncounted. Two lines of each constant function of ``ost_skew_fir`` stay in the measure as
 well, because each occurs twice in the file and the exclusion format cannot name it.
 
-``make pnr-skew`` ran on the final RTL of this version. Synthesis gave 250,177 cells, the whole
-block was laid out at full size with 308,576 of 308,576 signal nets routed and no router violation,
-setup slack was +91.1 ps at WC and +426.5 ps at BC and hold slack +43.9 ps and +19.4 ps, the
+``make pnr-skew`` ran on the final RTL of this version. Synthesis gave 250,530 cells, the whole
+block was laid out at full size with 310,083 of 310,083 signal nets routed and no router violation,
+setup slack was +87.3 ps at WC and +392.9 ps at BC and hold slack +36.1 ps and +18.1 ps (on the
+paths from input to output ports +170.2 ps for setup at WC and +105.8 ps for hold at BC), the
 synthesized and the routed netlists were proven equivalent to the RTL, the identity test passed on
 the synthesized netlist from unknown register values, and the control outputs were low in the
 fourth reset cycle and known for the 16 idle cycles after it. The equivalence job lets an unknown
