@@ -464,6 +464,9 @@ APB timing
 ----------
 
 The slave follows APB4. Register accesses complete in the access phase (``pready`` high at once).
+``pready`` is formed from ``psel`` and ``penable`` in the access cycle, and ``pslverr`` from these and
+``pwrite``, so these inputs, like ``rst_n``, have combinational paths through the block to those two
+outputs.
 Window accesses hold ``pready`` low for wait states and every wait is bounded as given below.
 ``pprot`` is ignored. A transfer whose access phase meets ``rst_n`` low is abandoned, and the master
 starts it again after the reset. A setup phase in the last cycle of ``rst_n`` primes the access

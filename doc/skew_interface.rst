@@ -333,8 +333,10 @@ APB timing
 ----------
 
 Every access takes exactly one wait state: ``pready`` is low in the first cycle of the access phase
-and high in the second. A read returns the value held in its first access cycle (the cycle after its
-setup phase). ``pslverr`` is high with ``pready`` only for the refusals given here: a
+and high in the second. ``pready`` and ``pslverr`` are gated by ``psel``, ``penable`` and ``rst_n``
+in that cycle, and ``m_axis_tvalid`` and ``irq`` by ``rst_n``, so these are combinational paths from
+input to output ports, timed by the port delays of the layout constraints. A read returns the value
+held in its first access cycle (the cycle after its setup phase). ``pslverr`` is high with ``pready`` only for the refusals given here: a
 write to a read-only register, to the live or previous window, a refused pending write, a write of
 ``BLOCK_LOG2`` outside 12 to 24, and any access outside the mapped addresses. A refused write
 changes nothing. ``pstrb`` and ``pprot`` are ignored, and so are ``paddr[1:0]``, so an unaligned
