@@ -54,12 +54,13 @@ PNR_REPORTS = $(PNR_WORK)/reports/$(PLATFORM)/$(PNR_NICKNAME)/base
 PNR_STAGE ?= finish
 
 # The clock tree's skew is bounded, because the virtual clock of the port delays spans the soonest
-# and latest register arrivals of both corners, and a path from an input port to an output port
-# must outlast that spread at BC. CTS_ARGS replaces the flow's own options, which come first here.
+# register arrival and the latest early one over both corners, and a path from an input port to an
+# output port must outlast that spread at BC. CTS_ARGS replaces the flow's own options, which come
+# first here.
 PNR_CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 150
 
-# another placement draw, for a check that a result holds apart from one placement; the router's
-# own draw is 1
+# another placement draw, for a check that a result holds apart from one placement (the router's
+# own draw is 1)
 PNR_SEED ?=
 
 pnr_run = rm -rf $(PNR_WORK) && mkdir -p $(PNR_RESULTS) && \
