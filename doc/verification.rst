@@ -1014,11 +1014,10 @@ ends in ``return`` (a reduced case shows the same). This also leaves the opcode 
 package uncounted. Two lines of each constant function of ``ost_skew_fir`` stay in the measure as
 well, because each occurs twice in the file and the exclusion format cannot name it.
 
-``make pnr-skew`` ran on the final RTL of this version. Synthesis gave 250,530 cells, the whole
-block was laid out at full size with 310,083 of 310,083 signal nets routed and no router violation,
-setup slack was +87.3 ps at WC and +392.9 ps at BC and hold slack +36.1 ps and +18.1 ps (on the
-paths from input to output ports +170.2 ps for setup at WC and +105.8 ps for hold at BC), the
-synthesized and the routed netlists were proven equivalent to the RTL, the identity test passed on
+``make pnr-skew`` ran on the final RTL of this version, and the README gives its figures. The
+whole block was laid out at full size with every signal net routed, no router violation and no
+negative slack at WC or BC, the paths from input to output ports included. The synthesized and the
+routed netlists were proven equivalent to the RTL, the identity test passed on
 the synthesized netlist from unknown register values, and the control outputs were low in the
 fourth reset cycle and known for the 16 idle cycles after it. The equivalence job lets an unknown
 value of the reference take any value, because two array reads of the RTL (the statistics' operand
@@ -1033,8 +1032,8 @@ the statistics accumulators at their production widths. Each proof is an sby tas
 ``dv/skew/formal/``, run by the ``formal-skew`` target of ``dv/skew/formal/formal.mk``. The
 top-level Makefile does not include that fragment, so ``make formal`` runs the target after the INL
 engine's proofs through a second make (``make -f Makefile -f dv/skew/formal/formal.mk
-formal-skew``) and fails if either set fails; the continuous-integration run, which runs
-``make formal``, so runs these proofs too. The target fails unless every task reports PASS, so a
+formal-skew``) and fails if either set fails. The continuous-integration run runs ``make formal``
+and with it these proofs. The target fails unless every task reports PASS, so a
 failed, undecided or timed-out proof (900 s each) fails it, and a task listed in
 ``dv/skew/formal/known_failures.txt`` is still run and reported with its reason. That list is
 empty.
