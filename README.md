@@ -122,14 +122,18 @@ layout buffers the fan-out of `rst_n`. The port delays are set on a virtual cloc
 which the layout gives the latency of its own clock tree, as if the registers beyond the ports sat
 on a tree like this one. There are no timing exceptions.
 
-The clock tree's skew is bounded at 150 ps (105 ps at WC after the tree is built). The virtual
-clock takes the soonest and the latest register arrival over both corners as its latency (298 and
-581 ps after global routing), so a path from an input port to an output port, such as `psel` to
-`pready` or `rst_n` to `m_axis_tvalid`, must take longer than that spread less both minimum port
-delays to meet hold at BC. The sign-off reports the worst of these paths apart from the rest. The
-spread and so this margin move with the placement: over placement draws 1, 2 and 3 the spread was
-238, 237 and 275 ps at sign-off, the worst hold slack on these paths at BC +95.5, +105.5 and
-+46.5 ps, and every draw passed sign-off (`make layout PNR_SEED=N`, then `make signoff`).
+The clock tree's skew is bounded at 150 ps (134 ps at WC at sign-off). The virtual clock takes the
+soonest register arrival and the latest early one, over both corners, as its latency (211 and
+449 ps at sign-off), so a path from an input port to an output port, such as `psel` to `pready` or
+`rst_n` to `m_axis_tvalid`, must take longer than that spread less both minimum port delays to meet
+hold at BC. The sign-off reports the worst of these paths apart from the rest. The spread, and so
+this margin, moves with the placement. Two other placement draws (`make layout PNR_SEED=N`, then
+`make signoff`) gave these figures.
+
+| Placement draw | Latency spread | Worst hold slack at BC, input to output ports | Worst hold slack at BC | Sign-off |
+|---|---|---|---|---|
+| 2 | 237 ps | +105.5 ps | +10.3 ps | passes |
+| 3 | 275 ps | +46.5 ps | +18.0 ps | passes |
 
 ## Skew calibrator
 
@@ -221,7 +225,7 @@ The skew calibrator is laid out whole, at full size, from `syn/skew/config.mk` a
 `syn/ost_skew_top.sdc`, although it exceeds 40,000 cells. It has no macros, and the die is square and
 sized for 45% utilization. Its ports have the same minimum and maximum delays on a virtual clock as
 the INL engine's, `rst_n` included, and there are no timing exceptions. Its clock tree's skew has the
-same 150 ps bound (48 ps at WC after routing).
+same 150 ps bound (48 ps at WC at sign-off).
 
 ### Known issues of the skew calibrator
 
@@ -229,7 +233,7 @@ same 150 ps bound (48 ps at WC after routing).
 |---|---|
 | The bandwidth converges slowly | The bandwidth of each slot pattern now moves at `MU_BW` / 256 times abs(F)^2 / (abs(F)^2 + lambda^2) a block, a time constant of about 220 blocks for the strongest pattern of broadband input and over 2,000 for the weakest, because on noise-like input nothing faster is supported by the statistics. On the multitone this costs some 3 to 8 dB against the earlier law (worst of 100 plants -67.7 dBc), and after 2^23 words a bandwidth pattern of the study had reached only -59.4 dBc. `STATUS.CONVERGED` reports the gain and the delay only. |
 | Spurs on noise are closer to the limit | After 2^26 words on band-limited noise the worst of 100 plants is -63.1 dBc, 3.1 dB inside the limit, and the bandwidth residual stays near 1.2% rms, because a block of noise tells little about the weakly observed patterns. |
-| Synthesis margin below 30 ps | The synthesis estimate moves between 15 and 40 ps on the same filter paths from build to build, as synthesis trades spare time for area. Splitting the deepest D-filter add over another level was tried and left the block at 7 ps, and more stages in the update engine did not move its figure, so both were dropped. The layout meets with +68.5 ps at WC. |
+| Synthesis margin below 30 ps | The synthesis estimate moves between 15 and 40 ps on the same filter paths from build to build, as synthesis trades spare time for area. Splitting the deepest D-filter add over another level was tried and left the block at 7 ps, and more stages in the update engine did not move its figure, so both were dropped. The layout meets setup at WC with more room (results above). |
 | The equivalence check lets an unknown reference value take any value | The statistics' operand pick and one read of the update engine's arrays can index past an array's end in the RTL, where the reference holds x. The proof is therefore blind where the RTL holds x, and those indices should be bounded in the RTL. |
 | Weak second-order locked content biases the estimate | Two unlocked tones whose sum or difference is a multiple of fs/16 look like a fixed mismatch. Strong ones are held as LOCKED by the residual test; a second tone 20 dB down passes and biases the result (*Ostrich-CAL skew calibrator interface reference*, Limits of blind estimation). |
 | The figures were taken on nearly but not exactly the same tree | The acceptance, margin and study ran before a held block's result cycle meeting a host command was made to record DISCARDED, a change that no run without host commands sees. The acceptance also ran before the RTL held the delay on a lag-1 mean below -7/8. The model held it throughout and the RTL matched the model word for word, so that hold did not act in those runs. The layout, coverage and `make test` ran after both changes. |
@@ -278,7 +282,7 @@ minutes, so on two cores it needs at least 104 minutes of wall clock (Known issu
 | `make reset-check` | After `make synth`: netlist register bits still unknown after four clocks of reset, then the control outputs (`m_axis_tvalid`, `pready`, `pslverr`, `cal_req`, `irq`) in a simulation of the netlist from unknown values |
 | `make pnr` | Release sign-off, outside the CI run: `synth`, `layout`, `signoff`, `equivalence`, `gate-sim` and `reset-check` in turn, each run even if an earlier one fails; fails if any fails (10 to 15 minutes) |
 | `make layout` | Place and route of the synthesized netlist under OpenROAD-flow-scripts, to GDS; results and reports in `build/pnr/` |
-| `make signoff` | After `make layout`: fails unless every net is routed, the router reports no violation, and setup and hold slack are not negative at WC and BC |
+| `make signoff` | After `make layout`: fails unless every net is routed, the router reports no violation, and setup and hold slack are not negative at WC and BC, both over the whole block and on the paths from input to output ports, which it reports apart |
 | `make equivalence` | After `make layout`: proves the synthesized and the routed netlist equal to the RTL |
 | `make gate-sim` | After `make synth`: the top-level test identity on the netlist, from unknown register values |
 | `make absolute-acceptance` | The absolute acceptance on 16 sub-ADCs at 2^24 words, one simulation a sub-ADC, then the NumPy levels and residual INL (about half an hour) |
