@@ -122,18 +122,17 @@ layout buffers the fan-out of `rst_n`. The port delays are set on a virtual cloc
 which the layout gives the latency of its own clock tree, as if the registers beyond the ports sat
 on a tree like this one. There are no timing exceptions.
 
-The clock tree's skew is bounded at 150 ps (134 ps at WC at sign-off). The virtual clock takes the
-soonest register arrival and the latest early one, over both corners, as its latency (211 and
-449 ps at sign-off), so a path from an input port to an output port, such as `psel` to `pready` or
-`rst_n` to `m_axis_tvalid`, must take longer than that spread less both minimum port delays to meet
-hold at BC. The sign-off reports the worst of these paths apart from the rest. The spread, and so
-this margin, moves with the placement. Two other placement draws (`make layout PNR_SEED=N`, then
-`make signoff`) gave these figures.
+The clock tree's skew is bounded at 150 ps. The virtual clock takes the soonest register arrival
+and the latest early one, over both corners, as its latency, so a path from an input port to an
+output port, such as `psel` to `pready` or `rst_n` to `m_axis_tvalid`, must take longer than that
+spread less both minimum port delays to meet hold at BC. The sign-off reports the worst of these
+paths apart from the rest. Their margin moves with the placement, and two other placement draws
+(`make layout PNR_SEED=N`, then `make signoff`) gave these figures.
 
-| Placement draw | Latency spread | Worst hold slack at BC, input to output ports | Worst hold slack at BC | Sign-off |
-|---|---|---|---|---|
-| 2 | 237 ps | +105.5 ps | +10.3 ps | passes |
-| 3 | 275 ps | +46.5 ps | +18.0 ps | passes |
+| Placement draw | Worst hold slack at BC, input to output ports | Worst hold slack at BC | Sign-off |
+|---|---|---|---|
+| 2 | +105.5 ps (`rst_n` to `m_axis_tvalid`) | +10.3 ps | passes |
+| 3 | +46.5 ps (`pwrite` to `pslverr`) | +18.0 ps | passes |
 
 ## Skew calibrator
 
@@ -225,7 +224,7 @@ The skew calibrator is laid out whole, at full size, from `syn/skew/config.mk` a
 `syn/ost_skew_top.sdc`, although it exceeds 40,000 cells. It has no macros, and the die is square and
 sized for 45% utilization. Its ports have the same minimum and maximum delays on a virtual clock as
 the INL engine's, `rst_n` included, and there are no timing exceptions. Its clock tree's skew has the
-same 150 ps bound (48 ps at WC at sign-off).
+same 150 ps bound.
 
 ### Known issues of the skew calibrator
 
