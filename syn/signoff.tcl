@@ -1,20 +1,16 @@
 set report_file $::env(REPORTS_DIR)/signoff.txt
 set out [open $report_file w]
 
-# slack by corner
+# slack by corner, over the block and from input to output ports
+set inputs [all_inputs -no_clocks]
+set outputs [all_outputs]
 foreach corner $::env(CORNERS) {
   foreach {kind delay} {setup max hold min} {
     set slack [worst_slack -$delay -corner $corner]
     set tns [total_negative_slack -$delay -corner $corner]
     puts $out [format "slack %s %s %.1f %.1f" $corner $kind $slack $tns]
-  }
-}
 
-# input to output ports by corner
-set inputs [all_inputs -no_clocks]
-foreach corner $::env(CORNERS) {
-  foreach {kind delay} {setup max hold min} {
-    set paths [find_timing_paths -from $inputs -to [all_outputs] -path_delay $delay -corner $corner -sort_by_slack]
+    set paths [find_timing_paths -from $inputs -to $outputs -path_delay $delay -corner $corner -sort_by_slack]
     if {[llength $paths] == 0} {
       puts $out "ports $corner $kind none"
       continue
